@@ -1,0 +1,562 @@
+Berehynia-LL interface specification
+====================================
+
+Berehynia-LL carries AXI4 between two packages over eight SerDes lanes. You
+connect a local AXI manager to the subordinate port ``s_axi``, your local
+memory or DMA targets to the manager port ``m_axi``, the eight lanes of a PHY
+to the ``phy_`` ports and a processor to the APB port. Requests presented on
+``s_axi`` of one instance appear on ``m_axi`` of the other instance, and their
+responses travel back. Both directions of the link carry all five AXI
+channels.
+
+Everything runs on one clock ``clk`` (320 MHz, 3.125 ns), which is the PHY's
+parallel clock, with one synchronous active-low reset ``rst_n``.
+
+Top level
+---------
+
+Parameters
+~~~~~~~~~~
+
+The data, address and ID widths are fixed. The parameters below exist so that
+the formal harness can build the link layer at small sizes. Both instances of
+a link must use the same values.
+
+================  =======  =====================================================
+Parameter         Default  Meaning
+================  =======  =====================================================
+``SeqW``          10       Sequence number width (4 to 10). Unused header bits are zero.
+``ReplayDepth``   128      Replay buffer entries (flits)
+``ReorderDepth``  128      Reorder buffer entries (flits)
+``RBufBeats``     512      R receive buffer and R credit pool (beats)
+``WBufBeats``     512      W receive buffer and W credit pool (beats)
+``QueueDepth``    64       AW, AR and B receive queues and their credit pools
+``MaxOutstanding`` 64      Outstanding reads and outstanding writes on ``s_axi``
+================  =======  =====================================================
+
+Ports
+~~~~~
+
+The AXI ports carry every AXI4 signal except the user signals. ``s_axi`` is
+a subordinate and ``m_axi`` a manager, with the same signal set.
+
+==========================  =====  =========  ==================================
+Port                        Dir    Width      Description
+==========================  =====  =========  ==================================
+``clk``                     in     1          Clock, 320 MHz
+``rst_n``                   in     1          Synchronous reset, active low
+``s_axi_aw{valid,ready}``   in/out 1          Write address handshake
+``s_axi_awid``              in     8          Write ID
+``s_axi_awaddr``            in     48         Write address
+``s_axi_awlen``             in     8          Beats minus one
+``s_axi_awsize``            in     3          Bytes per beat, log2
+``s_axi_awburst``           in     2          FIXED, INCR, WRAP
+``s_axi_aw{lock,cache}``    in     1, 4       Passed through
+``s_axi_aw{prot,qos}``      in     3, 4       Passed through
+``s_axi_awregion``          in     4          Passed through
+``s_axi_w{valid,ready}``    in/out 1          Write data handshake
+``s_axi_wdata``             in     1024       Write data
+``s_axi_wstrb``             in     128        Byte strobes
+``s_axi_wlast``             in     1          Last beat
+``s_axi_b{valid,ready}``    out/in 1          Write response handshake
+``s_axi_bid``               out    8          Response ID
+``s_axi_bresp``             out    2          Response
+``s_axi_ar*``               in     as AW      Read address, same fields as AW
+``s_axi_r{valid,ready}``    out/in 1          Read data handshake
+``s_axi_rid``               out    8          Read ID
+``s_axi_rdata``             out    1024       Read data
+``s_axi_rresp``             out    2          Read response
+``s_axi_rlast``             out    1          Last beat
+``m_axi_*``                 --     --         Manager, same names and widths, directions reversed
+``apb_paddr``               in     12         Register address
+``apb_psel``                in     1          Select
+``apb_penable``             in     1          Access phase
+``apb_pwrite``              in     1          Write
+``apb_pwdata``              in     32         Write data
+``apb_pstrb``               in     4          Write byte strobes
+``apb_pprot``               in     3          Ignored
+``apb_prdata``              out    32         Read data
+``apb_pready``              out    1          Ready
+``apb_pslverr``             out    1          Error
+``phy_train_req``           out    1          Request PHY training
+``phy_train_done``          in     1          PHY trained and deskewed
+``phy_tx_data``             out    1024       Eight 128-bit lane words, lane l in bits 128l+127:128l
+``phy_tx_valid``            out    1          Lane words valid
+``phy_tx_sos``              out    1          Start of stream, marks the first half of a flit
+``phy_rx_data``             in     1024       Eight deskewed 128-bit lane words
+``phy_rx_valid``            in     1          Lane words valid
+``phy_rx_sos``              in     1          Start of stream seen by the far transmitter
+==========================  =====  =========  ==================================
+
+Reset
+~~~~~
+
+``rst_n`` is sampled on the rising edge of ``clk``. While it is low, no port
+accepts or presents a transfer: every READY and VALID output of ``s_axi`` and
+``m_axi`` is low, ``apb_pready`` is low, ``phy_tx_valid`` and
+``phy_train_req`` are low. Every register returns to its reset value, and the
+link layer returns to the FRESH state with its sequence numbers, credit
+counters, buffers and outstanding tables empty. In the first cycle after
+``rst_n`` rises, every port can accept a transfer again. A reset of one
+instance is seen by the other as a peer reset (see `Link-state handshake`_).
+
+Flit format
+-----------
+
+A flit is 256 bytes. It is sent as two 128-byte halves on consecutive cycles.
+Byte numbers below are flit byte indices, from 0 to 255.
+
+===========  ==================================================================
+Bytes        Content
+===========  ==================================================================
+0 to 5       Header, 48 bits, byte k holds header bits 8k+7 to 8k
+6 to 245     Slots 0 to 14, 16 bytes each, slot s at byte 6+16s
+246 to 249   CRC-32, least significant byte first
+250 to 255   Reed-Solomon parity
+===========  ==================================================================
+
+Within a slot, byte j holds slot bits 8j+7 to 8j. The first wire half carries
+bytes 0 to 127 and the second bytes 128 to 255, so slot 7 (bytes 118 to 133)
+straddles the two halves.
+
+Header
+~~~~~~
+
+===========  =====  ============================================================
+Field        Bits   Meaning
+===========  =====  ============================================================
+flit_type    0      0: NULL (unsequenced, header only). 1: DATA (sequenced).
+link_state   2:1    Sender's handshake state. 0: FRESH, 1: SYNC, 2: RUN, 3: reserved.
+seq          12:3   DATA: sequence number. NULL: the sender's next sequence number.
+ack          22:13  See below.
+nak_valid    23     A missing flit is reported.
+nak_mode     24     0: SINGLE, 1: RANGE.
+nak_seq      34:25  Lowest missing sequence number.
+credit_ch    37:35  Channel of credit_cnt. 0: R, 1: W, 2: AW, 3: AR, 4: B. 5 to 7 are reserved.
+credit_cnt   47:38  Cumulative count of freed receive entries of credit_ch, modulo 1,024.
+===========  =====  ============================================================
+
+The ``ack`` field depends on ``nak_valid`` and ``nak_mode``:
+
+* Without a NAK, ``ack`` is the last sequence number received in order.
+* With a SINGLE NAK, only ``nak_seq`` is missing, and ``ack`` is the end of the
+  run received from ``nak_seq+1``. It equals ``nak_seq`` when ``nak_seq+1``
+  has not arrived.
+* With a RANGE NAK, every sequence number from ``nak_seq`` to ``ack`` is
+  missing.
+
+In all three cases every sequence number before ``nak_seq`` (or up to and
+including ``ack`` without a NAK) has been received. Ack, NAK and credit fields
+are state, not events. Every header, NULL or DATA, first transmission or
+resend, carries the values current when it is built, so a lost header loses
+nothing that the next one does not repeat. A NULL flit carries a payload of
+fifteen zero slots.
+
+``credit_ch`` advances R, W, AW, AR, B, R, and so on, once per transmitted
+flit of either type. A received header with ``link_state`` 3 or ``credit_ch``
+above 4 is dropped whole and counted as a protocol error.
+
+CRC
+~~~
+
+The CRC is the CRC-32 of IEEE 802.3 (polynomial 0x04C11DB7, reflected, initial
+value and final XOR 0xFFFFFFFF) over bytes 0 to 245. It equals Python's
+``zlib.crc32(flit[0:246])`` and is stored at bytes 246 to 249 with its least
+significant byte first.
+
+Reed-Solomon FEC
+~~~~~~~~~~~~~~~~
+
+The flit holds three byte-interleaved codewords. Codeword c (0, 1 or 2)
+contains every byte whose index is c modulo 3, in index order, so codeword 0
+has 86 bytes and codewords 1 and 2 have 85. The last two bytes of each
+codeword are its parity:
+
+=========  =======  ============  ===========
+Codeword   Length   Data bytes    Parity bytes
+=========  =======  ============  ===========
+0          86       0, 3 .. 249   252, 255
+1          85       1, 4 .. 247   250, 253
+2          85       2, 5 .. 248   251, 254
+=========  =======  ============  ===========
+
+Each codeword is a shortened systematic Reed-Solomon code over GF(2^8) with
+primitive polynomial 0x11D, generator roots alpha^0 and alpha^1 (alpha = 2,
+first consecutive root 0). The first byte of a codeword is its highest-degree
+coefficient. ``reedsolo.RSCodec(2, fcr=0, prim=0x11d, generator=2)`` encodes a
+codeword's data bytes into the same parity, and ``galois.ReedSolomon(255, 253,
+field=galois.GF(2**8, irreducible_poly=0x11d), alpha=2, c=0)`` in its shortened
+form does the same.
+
+The receiver computes S0 = r(alpha^0) and S1 = r(alpha^1) for each codeword. S0
+is the error value, and log(S1) - log(S0) modulo 255 is the error position
+counted from the last byte of the codeword (0 is the last parity byte). The
+receiver corrects the byte when both syndromes are nonzero and the position
+lies inside the codeword. A codeword with exactly one syndrome zero, or with a
+position outside it, is uncorrectable. The CRC is checked after correction.
+A flit is good when every codeword is clean or corrected and the CRC matches,
+and bad otherwise. A bad flit is dropped whole and its header is not used.
+
+Lane striping
+~~~~~~~~~~~~~
+
+Flit byte i is sent on lane i modulo 8. Within one cycle the 128 bytes of a
+half fill the eight 16-byte lane words, so half byte b is byte b/8 (bits
+8(b/8)+7 to 8(b/8)) of lane b modulo 8. Three consecutive bytes on one lane
+are 8 flit bytes apart, so they fall in three different codewords, and a
+burst of up to three bytes on one lane is corrected.
+
+``phy_tx_sos`` is asserted with the first half of the first flit after the
+transmitter starts and then with the first half of every 64th flit. The
+receiver aligns on any half marked with ``phy_rx_sos``.
+
+Messages
+--------
+
+The payload slots of DATA flits form one continuous slot stream in sequence
+order. A message starts with a header slot, whose bits 2:0 hold the message
+tag, and may continue into the next DATA flit. PAD is a single all-zero slot.
+It fills the rest of a flit when the packer has no message ready and never
+appears inside a message. Tags 6 and 7 are reserved, and a receiver that sees
+one counts a protocol error and skips the slot.
+
+========  ===  =================  ==================================================
+Message   Tag  Slots              Content
+========  ===  =================  ==================================================
+PAD       0    1                  Nothing
+AW        1    1                  Write address request
+W         2    1 + sum(8 or 9)    1 to 4 write beats of one burst
+AR        3    1                  Read address request
+R         4    1 + 8k, k = 1..4   k read beats of one burst
+B         5    1                  Write response
+========  ===  =================  ==================================================
+
+AW and AR slot
+~~~~~~~~~~~~~~
+
+=====================  =========
+Field                  Bits
+=====================  =========
+tag                    2:0
+id                     10:3
+addr                   58:11
+len                    66:59
+size                   69:67
+burst                  71:70
+lock                   72
+cache                  76:73
+prot                   79:77
+qos                    83:80
+region                 87:84
+zero                   127:88
+=====================  =========
+
+B slot
+~~~~~~
+
+=====  =======
+Field  Bits
+=====  =======
+tag    2:0
+id     10:3
+resp   12:11
+zero   127:13
+=====  =======
+
+R message
+~~~~~~~~~
+
+The header slot is followed by k beats of eight data slots each. Slot m of a
+beat holds data bits 128m+127 to 128m. Every beat of one R message belongs to
+the same burst (one ID), and only the last beat of a message can carry RLAST.
+
+=========  =============================================
+Field      Bits
+=========  =============================================
+tag        2:0
+id         10:3
+beats      12:11, k minus one
+resp       20:13, beat j in bits 14+2j to 13+2j
+last       21, the final beat of the message is RLAST
+zero       127:22
+=========  =============================================
+
+W message
+~~~~~~~~~
+
+The header slot is followed by k beats. A beat whose full flag is set is
+eight data slots, and its strobes are all ones. Any other beat is a strobe
+slot (``wstrb`` in bits 127:0) followed by its eight data slots. Every beat of
+one W message belongs to the same burst, and only the last beat of a message
+can carry WLAST.
+
+=========  =============================================
+Field      Bits
+=========  =============================================
+tag        2:0
+beats      4:3, k minus one
+full       8:5, beat j in bit 5+j has every strobe set
+last       9, the final beat of the message is WLAST
+zero       127:10
+=========  =============================================
+
+Packing rules
+~~~~~~~~~~~~~
+
+* A message carries the run of consecutive staged beats of the burst at the
+  head of staging, up to four, as staged when the message starts. The packer
+  never waits for more beats.
+* At most one header slot of each tag starts in each slot-aligned row (slots 0
+  to 7, slots 8 to 14).
+* R and B messages go ahead of requests. After ``RESP_WEIGHT`` consecutive
+  response messages while a request waits, one request message goes.
+* A W message goes only after the AW message of its burst, and W bursts go in
+  AW order.
+* A message goes only when the far receive buffer has credit for all of it.
+
+Credits
+-------
+
+Each channel has its own credit pool at the receiver: ``RBufBeats`` R beats,
+``WBufBeats`` W beats and ``QueueDepth`` AW, AR and B entries. A W beat and its
+strobes use one W credit.
+
+The receiver counts every entry that leaves a receive buffer towards
+``bry_axi_sub`` or ``bry_axi_mgr`` in a 10-bit cumulative counter per channel
+and reports the counters in turn in ``credit_cnt``. The sender keeps a 10-bit
+count of the entries it has consumed per channel. Its available credit is
+``pool - ((consumed - returned) mod 1024)``, where ``returned`` is the latest
+``credit_cnt`` received for the channel. An R or W message consumes one credit
+per beat and any other message consumes one entry, when its header slot is
+packed.
+
+Both counters restart at zero when the link layer clears to FRESH. A credit is
+returned when its entry leaves the receive buffer, not at the AXI handshake.
+A transfer still held at an AXI port across a clear left its buffer before the
+clear, so it belongs to the old session and returns no credit in the new one.
+
+Link-state handshake
+--------------------
+
+Each instance keeps a handshake state and sends it in every header. DATA flits
+go only in RUN, and the first DATA flit after entering RUN has sequence number
+0.
+
+=====================  ================  ====================  =================
+Local state            Receives FRESH    Receives SYNC         Receives RUN
+=====================  ================  ====================  =================
+FRESH (sends NULL)     to SYNC           to SYNC               flit ignored
+SYNC (sends NULL)      stay              to RUN                to RUN
+RUN (sends DATA)       peer reset        stay                  stay
+=====================  ================  ====================  =================
+
+Only good flits count. A DATA flit is accepted by the receiver when its header
+says RUN and the local state is RUN, or is SYNC and moves to RUN with this
+flit. Ack, NAK and credit fields are used only from headers that say RUN while
+the local state is RUN.
+
+A peer reset seen in RUN clears the link layer (see `Link failure and
+clear`_), counts a peer reset and returns the local state to FRESH.
+
+Link state machine
+------------------
+
+``bry_lsm`` runs the PHY. ``LINK_UP`` in STATUS is the state UP together with
+the handshake state RUN.
+
+=========  ===================================================================
+State      Behavior
+=========  ===================================================================
+DISABLED   ``CTRL.TRAIN_EN`` is low. Nothing is transmitted.
+TRAIN      ``phy_train_req`` is high until ``phy_train_done`` rises.
+           Times out after ``TRAIN_TIMEOUT`` cycles.
+ALIGN      The transmitter runs. The receiver waits for ``phy_rx_sos``.
+           Times out after ``ALIGN_TIMEOUT`` cycles.
+UP         Flits flow in both directions.
+FAILED     The link has failed. Nothing is transmitted. Held until software
+           clears ``CTRL.TRAIN_EN``.
+=========  ===================================================================
+
+A retrain returns to TRAIN and is counted. It starts on ``RETRAIN_THRESH``
+consecutive bad flits, on ``SILENCE_TIMEOUT`` cycles in UP without a good
+flit, on a training or alignment timeout, and on a fall of
+``phy_train_done`` outside TRAIN. A retrain is recovered after
+``RECOVER_FLITS`` consecutive good flits in UP. More than ``RETRAIN_LIMIT``
+unrecovered retrains in a row fail the link.
+
+Until the first ``LINK_UP`` after ``TRAIN_EN`` rises, training repeats without
+counting towards ``RETRAIN_LIMIT``, so the instance that is enabled first waits
+for its partner. During that time the link is treated as closed, and new AXI
+requests complete with SLVERR at once, as in DISABLED. A retrain keeps the
+link-layer state. When the link is UP again, the replay unit resends every
+flit it holds, from the oldest.
+
+A clear of ``CTRL.TRAIN_EN`` in any state other than DISABLED is treated as
+a link failure, so every outstanding transaction completes, and the state
+machine then enters DISABLED.
+
+Link failure and clear
+~~~~~~~~~~~~~~~~~~~~~~
+
+The link layer clears in one cycle on a link failure, on a fall of
+``TRAIN_EN`` and on a peer reset seen in RUN. A transfer whose VALID is
+already high at an AXI port is not part of the clear and completes unchanged.
+A presented AR or AW counts as issued, and failure handling starts after it.
+
+* ``bry_axi_sub`` drops its staging and completes every outstanding read with
+  its remaining beats as SLVERR (RLAST on the last) and every outstanding write
+  with BRESP SLVERR after accepting and discarding its remaining W beats. Per-ID
+  order holds.
+* ``bry_axi_mgr`` drops its staging and the requests it has not issued,
+  completes an issued write burst with zero-strobe beats, and accepts and
+  discards every response still owed by the local subordinate. It issues
+  nothing new until every transaction issued before the clear has completed.
+* The packer (with any partly packed message), replay, reorder and unpack
+  units return to FRESH.
+
+While the link is DISABLED or FAILED, or before its first ``LINK_UP``, new
+requests on ``s_axi`` complete with SLVERR at once: a read with ``len+1``
+beats of zero data, a write after its W beats are accepted and discarded.
+While the link trains, aligns or runs the handshake after a retrain, requests
+wait behind credits.
+
+Ordering
+--------
+
+================================================  =============================================
+Requests that meet                                Outcome
+================================================  =============================================
+Two reads with the same ID                        R beats return in AR order
+Two writes with the same ID                       B responses return in AW order
+A local SLVERR completion and a remote one,       Returned in request order for that ID
+same ID
+Reads with different IDs                          Order is free. R beats of different IDs may
+                                                  interleave as the far subordinate returns them.
+Writes with different IDs                         Issued on the far ``m_axi`` in ``s_axi`` AW
+                                                  order. B order is free.
+A read and a write to one address                 Order is free, as between AXI read and write
+                                                  channels. Software must wait for B before a
+                                                  read that must see the write.
+AR and AW on the far ``m_axi``                    Each channel is issued in arrival order. The
+                                                  order between the channels is free.
+W beats on the far ``m_axi``                      In AW order. WVALID never waits for AWREADY.
+Register access during a clear                    The access completes normally
+================================================  =============================================
+
+Burst legality
+--------------
+
+``bry_axi_sub`` completes an illegal burst locally with SLVERR, counts it in
+``CNT_ILLEGAL_BURST`` and sends nothing across the link. A read gets ``len+1``
+beats of zero data with SLVERR and RLAST on the last, a write gets its W beats
+accepted and discarded and then BRESP SLVERR. A burst is illegal when:
+
+* ``burst`` is 3 (reserved);
+* ``burst`` is WRAP and ``len`` is not 1, 3, 7 or 15, or ``addr`` is not a
+  multiple of the beat size;
+* ``burst`` is INCR and the burst crosses a 4 KB boundary, that is
+  ``addr[47:12]`` differs from the 4 KB page of its last byte
+  ``(addr aligned to size) + (len+1) * 2^size - 1``.
+
+A FIXED burst and a legal WRAP burst never cross a 4 KB boundary.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. Reads of an unmapped address
+return zero with ``apb_pslverr`` high, and writes to it are ignored with
+``apb_pslverr`` high. Writes to a read-only register are ignored without an
+error. ``apb_pstrb`` is ignored and every write updates the whole register.
+Every access completes in its first access phase (``apb_pready`` is high
+whenever ``psel`` and ``penable`` are high, outside reset).
+
+======  ====================  ======  ===========  ===================================
+Offset  Name                  Access  Reset        Description
+======  ====================  ======  ===========  ===================================
+0x000   CTRL                  RW      0x0          Bit 0 TRAIN_EN
+0x004   STATUS                RO      0x0          See below
+0x010   RETRAIN_THRESH        RW      4            Bits 7:0, consecutive bad flits that start a retrain
+0x014   RETRAIN_LIMIT         RW      3            Bits 7:0, unrecovered retrains allowed in a row
+0x018   RECOVER_FLITS         RW      64           Bits 15:0, good flits that recover a retrain
+0x01C   TRAIN_TIMEOUT         RW      32768        Bits 19:0, cycles in TRAIN
+0x020   ALIGN_TIMEOUT         RW      2048         Bits 15:0, cycles in ALIGN
+0x024   SILENCE_TIMEOUT       RW      4096         Bits 15:0, cycles in UP without a good flit
+0x028   REPLAY_TIMEOUT        RW      1024         Bits 15:0, cycles without ack progress
+0x02C   NAK_HOLDOFF           RW      256          Bits 11:0, cycles between resends for one NAK
+0x030   RESP_WEIGHT           RW      4            Bits 3:0, response messages before a waiting request (0 acts as 1)
+0x040   ERR_CNT               RC      0            Bad flits, protocol errors, retrains, link failures, peer resets and illegal bursts
+0x044   CNT_CORRECTED         RC      0            Bytes corrected by the FEC
+0x048   CNT_BAD_FLIT          RC      0            Bad flits
+0x04C   CNT_NAK_TX            RC      0            NAKs sent (a new nak_seq or mode)
+0x050   CNT_NAK_RX            RC      0            NAKs acted on
+0x054   CNT_RESEND            RC      0            Flits resent
+0x058   CNT_FULL_RESEND       RC      0            Full resends
+0x05C   CNT_RETRAIN           RC      0            Retrains
+0x060   CNT_LINK_FAIL         RC      0            Link failures, including TRAIN_EN falls
+0x064   CNT_PEER_RESET        RC      0            Peer resets seen in RUN
+0x068   CNT_PROTO_ERR         RC      0            Protocol errors
+0x06C   CNT_ILLEGAL_BURST     RC      0            Illegal bursts on ``s_axi``
+======  ====================  ======  ===========  ===================================
+
+RC counters are 32 bits, saturate at 0xFFFFFFFF and clear when written with
+any value. An event in the same cycle as the clearing write is lost.
+
+STATUS fields:
+
+======  ==========  =========================================================
+Bits    Name        Meaning
+======  ==========  =========================================================
+0       LINK_UP     State UP and handshake RUN
+1       FAILED      State FAILED
+4:2     LSM_STATE   0 DISABLED, 1 TRAIN, 2 ALIGN, 3 UP, 4 FAILED
+6:5     HS_STATE    Local handshake state, 0 FRESH, 1 SYNC, 2 RUN
+7       EVER_UP     LINK_UP has been seen since TRAIN_EN rose
+======  ==========  =========================================================
+
+Unit boundaries
+---------------
+
+The units connect through the SystemVerilog interfaces in ``rtl/if``. Every
+interface below is synchronous to ``clk``.
+
+=================  ======================  ======================  ==========================================
+Interface          Source                  Destination             Contract
+=================  ======================  ======================  ==========================================
+bry_ax_if          bry_axi_sub (AW, AR)    bry_pack                valid/ready, one request per handshake
+bry_wstage_if      bry_axi_sub             bry_pack                Four-entry lookahead of W staging, data and
+                                                                   strobes of entry 0, one pop a cycle at most
+bry_rstage_if      bry_axi_mgr             bry_pack                Four-entry lookahead of R staging, data of
+                                                                   entry 0, one pop a cycle at most
+bry_b_if           bry_axi_mgr             bry_pack                valid/ready, B staging
+bry_payload_if     bry_pack                bry_replay              Row 0 then row 1 of one payload. Row 1 is
+                                                                   valid in the cycle after row 0 is taken and
+                                                                   is taken at once.
+bry_flit_if        bry_replay              bry_protect             One row every cycle out of reset, rows 0 and
+                                                                   1 alternating, header with row 0
+bry_wire_if        bry_protect             bry_lsm                 Transmit halves in wire byte order, one
+                                                                   every cycle, halves 0 and 1 alternating
+bry_wire_if        bry_lsm                 bry_protect             Received halves after de-striping and
+                                                                   alignment. A half 0 without a half 1 in the
+                                                                   next cycle is a bad flit.
+bry_flit_if        bry_protect             bry_reorder             Good flits only, row 0 then row 1 on
+                                                                   consecutive cycles
+bry_event_if       every unit              bry_lsm                 One-cycle event pulses for the counters
+bry_peer_if        bry_reorder             replay, pack, lsm       Header of every good flit, one cycle
+bry_rxstate_if     bry_reorder             bry_replay              Current ack and NAK state
+bry_row_if         bry_reorder             bry_unpack              Released rows in sequence order, row 0 then
+                                                                   row 1 on consecutive cycles, no backpressure
+bry_r_if, bry_b_if bry_unpack              bry_axi_sub             Receive buffer heads. A handshake frees one
+                                                                   credit.
+bry_ax_if, bry_w_if bry_unpack             bry_axi_mgr             Receive queue heads. A handshake frees one
+                                                                   credit.
+bry_credit_if      bry_unpack              bry_replay              Cumulative freed counts, indexed by
+                                                                   credit_ch
+bry_link_if        bry_lsm                 every unit              Clear pulse, link open, DATA allowed, full
+                                                                   resend pulse, handshake state, settings
+=================  ======================  ======================  ==========================================
+
+Inside the block a flit moves as two slot-aligned rows of eight slot
+positions. Row 0 holds slots 0 to 7 and row 1 holds slots 8 to 14 in positions
+0 to 6. Position 7 of row 1 is zero on every interface and carries the
+flit's sequence number in the replay and reorder buffers. Only
+``bry_protect`` sees wire byte order.
