@@ -22,6 +22,12 @@ module bry_ram_1r1w #(
   localparam bit UseTiles = 1'b0;
 `endif
 
+`ifdef SYNTHESIS
+  localparam bit UseFlops = !UseTiles;
+`else
+  localparam bit UseFlops = (Bits <= 4096);
+`endif
+
   if (UseTiles) begin : g_tiles
     // Map onto 64-bit fakeregfile tiles, 128 rows deep where the depth allows
     localparam int unsigned TileDepth = (Depth % 128 == 0) ? 128 : 64;
@@ -94,8 +100,8 @@ module bry_ram_1r1w #(
 
     assign rd_data = bank_data[rd_bank_q];
 
-  end else if (Bits <= 4096) begin : g_flops
-    // Small arrays stay in flops
+  end else if (UseFlops) begin : g_flops
+    // Keep small or shallow arrays in flops
     logic [Depth-1:0][Width-1:0] mem;
 
     always_ff @(posedge clk) begin

@@ -21,6 +21,12 @@ module bry_ram_1rw #(
   localparam bit UseTiles = 1'b0;
 `endif
 
+`ifdef SYNTHESIS
+  localparam bit UseFlops = !UseTiles;
+`else
+  localparam bit UseFlops = (Bits <= 4096);
+`endif
+
   if (UseTiles) begin : g_tiles
     // Map onto 256-bit fakeram7 tiles, 256 rows deep where the depth allows
     localparam int unsigned TileDepth = (Depth % 256 == 0) ? 256 : 64;
@@ -84,8 +90,24 @@ module bry_ram_1rw #(
 
     assign rd_data = bank_data[bank_q];
 
+  end else if (UseFlops) begin : g_flops
+    // Keep small or shallow arrays in flops
+    logic [Depth-1:0][Width-1:0] mem;
+
+    always_ff @(posedge clk) begin
+      if (en && wr) begin
+        mem[addr] <= wr_data;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (en && !wr) begin
+        rd_data <= mem[addr];
+      end
+    end
+
   end else begin : g_model
-    // Behavioral model; a write leaves the read data unchanged
+    // Behavioral model, a write leaves the read data unchanged
     logic [Width-1:0] mem[Depth];
 
     always_ff @(posedge clk) begin

@@ -1,0 +1,80 @@
+# Berehynia-LL build, lint and test
+
+SHELL    := /bin/bash
+BUILD    ?= build
+TEST     ?=
+SEED     ?= 1
+FLIT_ERR ?= 0
+BYTE_ERR ?= 0
+PROOF    ?=
+JOBS     ?= $(shell nproc)
+
+RTL_F    := rtl/bry.f
+TB_F     := dv/tb/bry_tb.f
+VENV     := $(BUILD)/venv
+PYTHON   := $(VENV)/bin/python3
+TB_DIR   := $(BUILD)/tb
+TB_BIN   := $(TB_DIR)/Vbry_tb_top
+RTL_SRC  := $(shell sed -e 's/\#.*//' $(RTL_F) 2>/dev/null)
+TB_SRC   := $(wildcard dv/tb/*.sv dv/tests/*.sv dv/sva/*.sv)
+
+# Lint flags. UNUSEDPARAM: package constants are shared by every unit, and
+# each unit uses only some of them.
+LINT     := verilator --lint-only -Wall -Wno-UNUSEDPARAM
+VFLAGS   := --binary --timing --assert -Wno-fatal -x-initial unique -x-assign unique \
+            --build-jobs $(JOBS) -O2 -CFLAGS -O1
+
+.PHONY: all lint elab test model formal mutants synth pnr venv clean
+
+all: lint elab test
+
+venv: $(VENV)/.done
+
+$(VENV)/.done:
+	python3 -m venv $(VENV)
+	$(VENV)/bin/pip install --quiet reedsolo galois
+	touch $@
+
+lint:
+	@echo "lint: verilator simulation build"
+	$(LINT) -f $(RTL_F) --top-module bry_top
+	@echo "lint: verilator synthesis build"
+	$(LINT) -DSYNTHESIS -DBRY_ASAP7_MACROS -f $(RTL_F) dv/macro/fakeram7_256x256.sv \
+	  dv/macro/fakeram7_64x256.sv dv/macro/fakeregfile_128x64.sv dv/macro/fakeregfile_64x64.sv \
+	  --top-module bry_top
+	@echo "lint: slang simulation build"
+	slang -q -f $(RTL_F) --top bry_top
+	@echo "lint: slang synthesis build"
+	slang -q -DSYNTHESIS -DBRY_ASAP7_MACROS -f $(RTL_F) syn/bry_macros_bb.sv --top bry_top
+	@echo "lint: pass"
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab.log syn/elab.ys
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+$(TB_BIN): $(RTL_SRC) $(TB_SRC) $(RTL_F) $(TB_F)
+	@mkdir -p $(TB_DIR)
+	verilator $(VFLAGS) -f $(RTL_F) -f $(TB_F) --top-module bry_tb_top -Mdir $(TB_DIR) \
+	  -o Vbry_tb_top > $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
+
+test: venv $(TB_BIN)
+	PYTHON=$(PYTHON) BUILD=$(BUILD) bash dv/regress.sh "$(TEST)" $(SEED) $(FLIT_ERR) $(BYTE_ERR)
+
+model:
+	bash model/run.sh $(BUILD)/model
+
+formal:
+	bash formal/run.sh "$(PROOF)" $(BUILD)/formal
+
+mutants: venv $(TB_BIN)
+	PYTHON=$(PYTHON) BUILD=$(BUILD) bash dv/mutants/run.sh
+
+synth:
+	bash syn/run.sh synth $(BUILD)/syn
+
+pnr:
+	bash syn/run.sh pnr $(BUILD)/pnr
+
+clean:
+	rm -rf $(BUILD)

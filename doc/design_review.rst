@@ -1,0 +1,176 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and
+reported only faults they could show. Each fault below is fixed in the
+specification (``interface.rst``) unless the fix column says otherwise. The
+last column names the test, model or run that covers the case, or says that
+none does yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - A selective acknowledgment cannot describe a gap of two flits. With 5
+       and 6 lost and 7 to 20 received, NAK 5 with ack 20 reads as "6 to 20
+       received", so 6 is freed and can never be resent.
+     - high
+     - Two NAK modes. SINGLE reports one missing flit and the run after it.
+       RANGE reports a missing run and frees nothing. Map entries have a
+       valid bit, and a NAK for an unheld sequence is a protocol error.
+     - Murphi link model (``make model``). Directed test with two
+       consecutive lost flits: not yet written.
+   * - DR2
+     - A corrupted resend turns into a resend storm. The receiver drops
+       flits 128 or more ahead, the repeated go-back NAK restarts a full
+       resend with every header, and delivery falls to about one flit per
+       round trip.
+     - high
+     - A resend is acted on at most once per ``NAK_HOLDOFF`` for one
+       ``nak_seq``. A running resend is never restarted by a NAK inside its
+       remaining range. Dropped flits are repaired by one RANGE NAK.
+     - Murphi link model. Directed test with a corrupted resend: not yet
+       written.
+   * - DR3
+     - Four beats of staging with whole-burst messages miss 104 B per cycle
+       and deadlock when the far memory interleaves two IDs.
+     - high
+     - R and W staging of at least 8 beats. A message carries the staged
+       run of the head burst, up to four beats, and the packer never waits.
+     - ``rd_stream``, ``id_interleave``
+   * - DR4
+     - With headers limited per wire half, AW headers in slots 7 and 8 reach
+       the unpacker in one cycle and one AW is lost.
+     - high
+     - Inside the block a flit moves as slot-aligned rows, and the
+       one-header-per-tag rule applies to those rows.
+     - Pack unit testbench (dense single-slot messages). Assertion on
+       unpacker queue writes.
+   * - DR5
+     - The manager port held WVALID until AWREADY. A subordinate that waits
+       for WVALID before AWREADY deadlocks every later write.
+     - high
+     - WVALID rises once the burst's AW is presented and its beats are
+       buffered.
+     - ``rand_traffic`` with the memory mode that holds AWREADY until WVALID
+   * - DR6
+     - The W buffer does not fit one macro with strobes inline, and R needs
+       11 sideband bits per beat.
+     - medium
+     - Separate W strobe and R sideband arrays behind the RAM wrapper.
+     - ``wstrb_zero_256``. Synthesis memory report: not yet run.
+   * - DR7
+     - Silence from the peer ends nothing. A peer held in reset sends no bad
+       flits, so no retrain is counted and reads hang.
+     - high
+     - ``SILENCE_TIMEOUT`` in UP and ``ALIGN_TIMEOUT`` count retrains. The
+       link layer never relies on the PHY to report that the peer has gone.
+     - Directed peer-reset tests: not yet written.
+   * - DR8
+     - Staged messages cross a reset into the new session. Stale R beats
+       complete a new read with the same ID, and an AR completed with SLVERR
+       is still sent.
+     - high
+     - The clear drops every staging buffer and any partly packed message
+       in one cycle. The manager issues nothing new until every transaction
+       issued before the clear has completed.
+     - Directed peer-reset test with staged reads: not yet written.
+   * - DR9
+     - The clear removed a transfer while its VALID was high, so BID or
+       BRESP changed under BVALID.
+     - high
+     - Presented transfers sit in output registers outside the clear and
+       complete unchanged.
+     - Bound AXI port checker in every test. Link failure tests: not yet
+       written.
+   * - DR10
+     - A run of consecutive losses was repaired one flit per round trip.
+     - medium
+     - A RANGE NAK repairs the whole missing run in one round trip.
+     - Murphi link model. Directed test with three bad flits: not yet
+       written.
+   * - DR11
+     - With 256-beat R credits, ``replay_storm`` cannot reach 97% of the
+       error-free rate because the pool runs dry during each hold.
+     - medium
+     - ``replay_storm`` runs ``rd_stream`` traffic. R and W buffers grow to
+       512 beats, credit counters to 10 bits and the flit type to 1 bit.
+     - ``replay_storm``: not yet written.
+   * - DR12
+     - The standing backlog lengthens the AXI round trip to about 660
+       cycles, so 64 outstanding reads cap 4-beat bursts under errors.
+     - medium
+     - None. 64 outstanding is a requirement. The figure is measured and
+       stated as a limit.
+     - ``replay_storm`` variant with 4-beat reads: not yet written.
+   * - DR13
+     - A formal harness of replay, reorder and credits alone cannot prove the
+       AXI properties, and production timers make the response bound
+       hundreds of cycles deep.
+     - medium
+     - The harness holds sub, mgr, pack, replay, reorder and unpack of two
+       instances with data outside any property cut and timers scaled down.
+       Handshake properties are proved per unit.
+     - ``make formal``: not yet written.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR14
+     - Software clears ``TRAIN_EN`` on a running link with reads
+       outstanding. Nothing clears the link, so those reads never complete,
+       and a later read with the same ID either overtakes them or waits
+       forever.
+     - high
+     - A fall of ``TRAIN_EN`` outside DISABLED is a link failure. The link
+       clears, outstanding transactions complete with SLVERR, and the state
+       machine enters DISABLED.
+     - Directed test: not yet written.
+   * - DR15
+     - Two packages enabled at different times both reach FAILED, because
+       the first one counts its lonely training timeouts as unrecovered
+       retrains. Bring-up firmware then polls ``LINK_UP`` forever.
+     - high
+     - Until the first ``LINK_UP`` after ``TRAIN_EN`` rises, training
+       repeats without counting towards ``RETRAIN_LIMIT``, and requests get
+       SLVERR at once.
+     - Directed test: not yet written.
+   * - DR16
+     - Only one end retrains. It waits in ALIGN for a start-of-stream that
+       the other end, still in UP, never sends again. The ends chase each
+       other into FAILED.
+     - high
+     - The transmitter marks the first half of every 64th flit with
+       start-of-stream, and the receiver aligns on any marked half.
+       ``ALIGN_TIMEOUT`` is well above the period plus the flight time.
+     - Directed test: not yet written.
+   * - DR17
+     - An R beat held on ``s_axi`` across a peer reset is popped after the
+       new session starts, and its credit is returned to a peer that never
+       consumed it. The peer's credit arithmetic then stops R for good or
+       overruns the buffer.
+     - high
+     - A credit is returned when its entry leaves the receive buffer. A
+       transfer held at a port across a clear left the buffer before the
+       clear, so it returns nothing in the new session.
+     - Directed test with READY low on each port through a peer reset: not
+       yet written.

@@ -1,0 +1,30 @@
+# OpenROAD flow configuration for ASAP7
+
+export PLATFORM    = asap7
+export DESIGN_NAME = bry_top
+export DESIGN_NICKNAME = bry_top
+
+export BRY_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export VERILOG_FILES = $(addprefix $(BRY_ROOT)/,$(shell sed -e 's/\#.*//' $(BRY_ROOT)/rtl/bry.f))
+export VERILOG_DEFINES = -DSYNTHESIS -DBRY_ASAP7_MACROS
+export SDC_FILE = $(BRY_ROOT)/syn/bry_top.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Macros behind the RAM wrappers
+BRY_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach m,$(BRY_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(BRY_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
