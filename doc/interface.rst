@@ -452,13 +452,20 @@ beats of zero data with SLVERR and RLAST on the last, a write gets its W beats
 accepted and discarded and then BRESP SLVERR. A burst is illegal when:
 
 * ``burst`` is 3 (reserved);
+* ``burst`` is FIXED and ``len`` is above 15;
 * ``burst`` is WRAP and ``len`` is not 1, 3, 7 or 15, or ``addr`` is not a
   multiple of the beat size;
 * ``burst`` is INCR and the burst crosses a 4 KB boundary, that is
   ``addr[47:12]`` differs from the 4 KB page of its last byte
   ``(addr aligned to size) + (len+1) * 2^size - 1``.
 
-A FIXED burst and a legal WRAP burst never cross a 4 KB boundary.
+A FIXED burst and a legal WRAP burst never cross a 4 KB boundary. A write
+must carry exactly ``len+1`` W beats with WLAST on the last, as AXI requires.
+The block ends a write burst at WLAST.
+
+A request is outstanding from its address handshake until its last R beat or
+its B response has been handshaken on ``s_axi``. An AW or AR accepted in the
+cycle of a clear completes with SLVERR.
 
 Registers
 ---------

@@ -15,6 +15,7 @@ module bry_axi_sub_legal
   localparam int unsigned MaxSize = 7;
   localparam int unsigned OffsetW = PageBits + 4;
   localparam logic [1:0] BurstReserved = 2'b11;
+  localparam logic [LenW-1:0] MaxFixedLen = 8'd15;
 
   logic [         MaxSize-1:0] size_mask;
   logic [OffsetW-PageBits-1:0] page_step;
@@ -37,7 +38,7 @@ module bry_axi_sub_legal
 
   always_comb begin
     unique case (burst)
-      BurstFixed: illegal = 1'b0;
+      BurstFixed: illegal = (len > MaxFixedLen);
       BurstIncr: illegal = crosses_page;
       BurstWrap: illegal = !(wrap_len_ok && wrap_aligned);
       BurstReserved: illegal = 1'b1;
