@@ -216,8 +216,10 @@ Messages
 The payload slots of DATA flits form one continuous slot stream in sequence
 order. A message starts with a header slot, whose bits 2:0 hold the message
 tag, and may continue into the next DATA flit. PAD is a single all-zero slot.
-It fills the rest of a flit when the packer has no message ready and never
-appears inside a message. Tags 6 and 7 are reserved, and a receiver that sees
+It is placed wherever no message can start, for example after the one header
+of each tag that a row allows, or at the end of a flit when nothing more is
+staged. It never appears inside a message, and the receiver skips each PAD
+slot on its own. Tags 6 and 7 are reserved, and a receiver that sees
 one counts a protocol error and skips the slot.
 
 ========  ===  =================  ==================================================
@@ -308,11 +310,19 @@ Packing rules
   never waits for more beats.
 * At most one header slot of each tag starts in each slot-aligned row (slots 0
   to 7, slots 8 to 14).
-* R and B messages go ahead of requests. After ``RESP_WEIGHT`` consecutive
-  response messages while a request waits, one request message goes.
+* R and B messages go ahead of requests, B ahead of R. After
+  ``RESP_WEIGHT`` consecutive response messages while a request waits, one
+  request message goes. A request waits when it is staged, has credit, its
+  tag is still free in the row and, for W, its AW has been packed. The count
+  restarts after a request message and after a response message while no
+  request waits. Requests take turns in the order AW, AR, W.
 * A W message goes only after the AW message of its burst, and W bursts go in
   AW order.
 * A message goes only when the far receive buffer has credit for all of it.
+  It is never shortened to fit the credit.
+* Header bits of beats beyond the message's beat count are zero.
+* The packer packs only while the handshake state is RUN. A flit whose row 0
+  holds nothing but PAD is not sent, so an idle link carries NULL flits.
 
 Credits
 -------
