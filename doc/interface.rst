@@ -396,14 +396,28 @@ unrecovered retrains in a row fail the link.
 
 Until the first ``LINK_UP`` after ``TRAIN_EN`` rises, training repeats without
 counting towards ``RETRAIN_LIMIT``, so the instance that is enabled first waits
-for its partner. During that time the link is treated as closed, and new AXI
+for its partner. These attempts are not retrains, and ``CNT_RETRAIN`` and
+``ERR_CNT`` do not count them. During that time the link is treated as closed, and new AXI
 requests complete with SLVERR at once, as in DISABLED. A retrain keeps the
 link-layer state. When the link is UP again, the replay unit resends every
 flit it holds, from the oldest.
 
-A clear of ``CTRL.TRAIN_EN`` in any state other than DISABLED is treated as
-a link failure, so every outstanding transaction completes, and the state
-machine then enters DISABLED.
+A clear of ``CTRL.TRAIN_EN`` in TRAIN, ALIGN or UP is treated as a link
+failure, so every outstanding transaction completes, and the state machine
+then enters DISABLED. It is counted in ``CNT_LINK_FAIL`` only after the first
+``LINK_UP``. A clear of ``TRAIN_EN`` in FAILED returns to DISABLED without a
+second clear or count. The retrain that exceeds the limit counts once as a
+retrain and once as a link failure.
+
+The PHY holds ``phy_train_done`` low while it trains. TRAIN ends on a rising
+edge of ``phy_train_done``, so a PHY that is asked to retrain must drop it
+first. A good flit is one that passes the FEC and CRC checks, and only good
+flits restart the silence timer and the good-flit run. A setting of zero for
+``RETRAIN_THRESH``, ``RECOVER_FLITS`` or a timeout acts as one. A new timeout
+value takes effect when its timer is next loaded.
+
+A header with ``link_state`` 3 or ``credit_ch`` above 4 is counted once, by
+the link state machine, as a protocol error.
 
 Link failure and clear
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -480,7 +494,8 @@ cycle of a clear completes with SLVERR.
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. Reads of an unmapped address
+Registers are 32 bits wide at word addresses. An address whose two low bits
+are not zero is unmapped. Reads of an unmapped address
 return zero with ``apb_pslverr`` high, and writes to it are ignored with
 ``apb_pslverr`` high. Writes to a read-only register are ignored without an
 error. ``apb_pstrb`` is ignored and every write updates the whole register.
@@ -516,7 +531,8 @@ Offset  Name                  Access  Reset        Description
 ======  ====================  ======  ===========  ===================================
 
 RC counters are 32 bits, saturate at 0xFFFFFFFF and clear when written with
-any value. An event in the same cycle as the clearing write is lost.
+any value. Events reach the counters one cycle after they happen, and an
+event that reaches a counter in the cycle of its clearing write is lost.
 
 STATUS fields:
 
