@@ -697,6 +697,8 @@ module bry_pack_tb;
     configure();
     $display("test %s seed %0d cycles %0d resp_weight %0d", test_name, seed, run_cycles, weight);
     rst_n = 1'b0;
+    clear_all();
+    credit_rotor = 0;
     link.clear = 1'b0;
     link.open = 1'b1;
     link.data_ok = 1'b1;
