@@ -38,8 +38,11 @@ module bry_fifo #(
   assign pop = out_valid && out_ready;
   assign pf_after_pop = pf_count - {1'b0, pop};
 
-  // Write straight into the prefetch stage when nothing older is in the RAM
-  assign bypass = push && (ram_count == '0) && !rd_inflight && (pf_after_pop < 2'd2);
+  // Write straight into the prefetch stage when nothing older is in the RAM.
+  // The bypass may land together with a RAM read in flight, behind it, so an
+  // entry never waits in the RAM while the prefetch stage has room.
+  assign bypass = push && (ram_count == '0) &&
+      ({1'b0, pf_after_pop} + {2'b0, rd_inflight} < 3'd2);
   assign ram_wr = push && !bypass;
   assign ram_rd = (ram_count != '0) && ({1'b0, pf_after_pop} + {2'b0, rd_inflight} < 3'd2);
 
@@ -84,20 +87,28 @@ module bry_fifo #(
 
   // Shift the prefetch stage and land arrivals behind what remains
   always_ff @(posedge clk) begin
-    logic [Width-1:0] arrive;
-    arrive = rd_inflight ? ram_rd_data : in_data;
-    if (pop) begin
-      pf_data[0] <= (pf_count == 2'd2) ? pf_data[1] : arrive;
-      if (pf_count == 2'd2) begin
-        pf_data[1] <= arrive;
+    logic [Width-1:0] next0;
+    logic [Width-1:0] next1;
+    next0 = pop ? pf_data[1] : pf_data[0];
+    next1 = pf_data[1];
+    if (pf_after_pop == 2'd0) begin
+      if (rd_inflight) begin
+        next0 = ram_rd_data;
+        if (bypass) begin
+          next1 = in_data;
+        end
+      end else if (bypass) begin
+        next0 = in_data;
       end
-    end else begin
-      if (pf_count == 2'd0) begin
-        pf_data[0] <= arrive;
-      end else if (pf_count == 2'd1) begin
-        pf_data[1] <= arrive;
+    end else if (pf_after_pop == 2'd1) begin
+      if (rd_inflight) begin
+        next1 = ram_rd_data;
+      end else if (bypass) begin
+        next1 = in_data;
       end
     end
+    pf_data[0] <= next0;
+    pf_data[1] <= next1;
   end
 
 `ifndef SYNTHESIS
@@ -106,8 +117,9 @@ module bry_fifo #(
   assert property (@(posedge clk) disable iff (!rst_n) pf_count <= 2'd2);
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) count <= CountW'(Depth));
-  a_one_arrival :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rd_inflight && bypass));
+  a_no_bubble :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      out_valid && out_ready && count >= CountW'(2) |=> out_valid);
 `endif
 
 endmodule
