@@ -593,3 +593,17 @@ positions. Row 0 holds slots 0 to 7 and row 1 holds slots 8 to 14 in positions
 0 to 6. Position 7 of row 1 is zero on every interface and carries the
 flit's sequence number in the replay and reorder buffers. Only
 ``bry_protect`` sees wire byte order.
+
+Protection latency
+~~~~~~~~~~~~~~~~~~
+
+``bry_protect`` has a fixed latency in both directions. A row 0 on the
+transmit ``bry_flit_if`` in cycle n leaves as half 0 on the transmit
+``bry_wire_if`` in cycle n+3, and half 1 follows in cycle n+4. A half 0 on
+the receive ``bry_wire_if`` in cycle n is reported on ``bry_event_if`` in
+cycle n+7, also when its half 1 is missing. A good flit appears as row 0 in
+that cycle and as row 1 in cycle n+8. A half 1 that does not follow a half 0
+is ignored and not counted.
+
+``fec_corrected`` is the number of codewords in which one byte was corrected,
+parity and CRC bytes included. It is zero for a bad flit.

@@ -1,0 +1,87 @@
+#!/usr/bin/env bash
+# bry_protect unit test
+set -u
+
+build=$(realpath -m "${1:-build/protect}")
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+venv="$build/venv"
+cases="$build/cases"
+seed="${2:-${SEED:-1}}"
+
+rtl=(
+  rtl/bry_pkg.sv
+  rtl/bry_fec_pkg.sv
+  rtl/if/bry_flit_if.sv
+  rtl/if/bry_wire_if.sv
+  rtl/if/bry_event_if.sv
+  rtl/bry_crc32.sv
+  rtl/bry_rs_parity.sv
+  rtl/bry_rs_syndrome.sv
+  rtl/bry_rs_locate.sv
+  rtl/bry_protect_tx.sv
+  rtl/bry_protect_rx.sv
+  rtl/bry_protect.sv
+)
+
+fail() {
+  echo "$1"
+  echo "0 passed, 1 failed"
+  exit 1
+}
+
+cd "$root"
+mkdir -p "$build"
+
+# Use the project's Python or install the flit model's packages
+python="${PYTHON:-}"
+if [ -z "$python" ] || ! "$python" -c "import reedsolo, galois" 2>/dev/null; then
+  python="$venv/bin/python"
+  if [ ! -x "$python" ]; then
+    echo "creating $venv"
+    python3 -m venv "$venv" || fail "venv failed"
+  fi
+  "$python" -c "import reedsolo, galois" 2>/dev/null \
+    || "$venv/bin/pip" install --quiet reedsolo galois || fail "pip install failed"
+fi
+
+# Check that the committed matrices match their generator
+echo "checking rtl/bry_fec_pkg.sv against its generator"
+python3 rtl/gen/gen_fec_pkg.py "$build/bry_fec_pkg.sv" > /dev/null || fail "generator failed"
+cmp -s "$build/bry_fec_pkg.sv" rtl/bry_fec_pkg.sv || fail "rtl/bry_fec_pkg.sv is stale"
+
+# Write the flit files
+echo "writing flits with seed $seed"
+"$python" dv/model/bry_fec.py "$cases" --seed "$seed" || fail "flit model failed"
+
+# Lint the unit
+echo "linting bry_protect"
+verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module bry_protect \
+  dv/unit/protect/lint.vlt "${rtl[@]}" || fail "lint failed"
+
+# Build the testbench
+echo "building testbench"
+verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+  --top-module bry_protect_tb -Mdir "$build/obj" -o Vbry_protect_tb \
+  "${rtl[@]}" dv/sva/bry_protect_sva.sv dv/unit/protect/bry_protect_tb.sv \
+  > "$build/build.log" 2>&1 || { tail -30 "$build/build.log"; fail "build failed"; }
+
+# Run
+echo "running"
+"$build/obj/Vbry_protect_tb" +verilator+quiet "+cases=$cases" > "$build/sim.log" 2>&1 &
+sim=$!
+tail -n +1 -f --pid=$sim "$build/sim.log" | grep -v -E '^[0-9]+ passed, [0-9]+ failed$|^- .*Verilog \$finish'
+wait $sim
+status=$?
+summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$build/sim.log" | tail -n 1)
+if [ -z "$summary" ]; then
+  echo "simulation ended without a result (exit $status)"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+if [ "$status" -ne 0 ]; then
+  echo "simulation exited with $status"
+  echo "${summary%% failed}" | awk -F'[ ,]+' '{print $1 " passed, " $3 + 1 " failed"}'
+  exit 1
+fi
+echo "$summary"
+[[ "$summary" =~ \ 0\ failed$ ]]
