@@ -219,8 +219,8 @@ tag, and may continue into the next DATA flit. PAD is a single all-zero slot.
 It is placed wherever no message can start, for example after the one header
 of each tag that a row allows, or at the end of a flit when nothing more is
 staged. It never appears inside a message, and the receiver skips each PAD
-slot on its own. Tags 6 and 7 are reserved, and a receiver that sees
-one counts a protocol error and skips the slot.
+slot on its own. Tags 6 and 7 are reserved. A receiver skips such a slot
+and counts a protocol error, at most one for each row.
 
 ========  ===  =================  ==================================================
 Message   Tag  Slots              Content
@@ -323,6 +323,27 @@ Packing rules
 * Header bits of beats beyond the message's beat count are zero.
 * The packer packs only while the handshake state is RUN. A flit whose row 0
   holds nothing but PAD is not sent, so an idle link carries NULL flits.
+
+Buffer sizes
+~~~~~~~~~~~~
+
+Besides the receive buffers, which are the credit pools, each instance stages
+traffic towards the packer. These depths decide when READY falls at a port.
+
+=========================  ==========  =========================================
+Staging                    Depth       Port effect
+=========================  ==========  =========================================
+W, in ``bry_axi_sub``      8 beats     ``s_axi_wready`` falls when full
+AW and AR, ``bry_axi_sub`` 4 each      ``s_axi_awready``, ``s_axi_arready``
+R, in ``bry_axi_mgr``      64 beats    ``m_axi_rready`` falls when full
+B, in ``bry_axi_mgr``      4           ``m_axi_bready`` falls when full
+=========================  ==========  =========================================
+
+``bry_axi_mgr`` drives WLAST from the AW length and ignores nothing else, so
+a W message whose ``last`` flag disagrees with the AW length is a protocol
+violation by the far side. A sender never places two headers of one tag in a
+row, and the receiver does not check it. No receive-buffer entry leaves, and
+no credit is returned, in the cycle of a clear.
 
 Credits
 -------
