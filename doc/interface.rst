@@ -339,7 +339,7 @@ R, in ``bry_axi_mgr``      64 beats    ``m_axi_rready`` falls when full
 B, in ``bry_axi_mgr``      4           ``m_axi_bready`` falls when full
 =========================  ==========  =========================================
 
-``bry_axi_mgr`` drives WLAST from the AW length and ignores nothing else, so
+``bry_axi_mgr`` drives WLAST from the AW length, so
 a W message whose ``last`` flag disagrees with the AW length is a protocol
 violation by the far side. A sender never places two headers of one tag in a
 row, and the receiver does not check it. No receive-buffer entry leaves, and
@@ -365,6 +365,40 @@ Both counters restart at zero when the link layer clears to FRESH. A credit is
 returned when its entry leaves the receive buffer, not at the AXI handshake.
 A transfer still held at an AXI port across a clear left its buffer before the
 clear, so it belongs to the old session and returns no credit in the new one.
+
+Sequencing
+----------
+
+The sender numbers DATA flits modulo 2^SeqW and never has more than
+min(2 * ReplayDepth, 2^(SeqW-2)) flits outstanding, counted from its oldest
+held flit. That is 256 at the default sizes, half of the space that the
+receiver treats as "ahead".
+
+The receiver keeps a release point, the next sequence number it will release.
+A flit counts as released once its row 1 has left on the released-row
+interface. For a DATA flit with sequence s, let d = (s - release point) modulo
+2^SeqW:
+
+* d at or above 2^(SeqW-1) is a duplicate and is dropped;
+* d below ``ReorderDepth`` is accepted, straight to release when d is 0 and
+  nothing is held, otherwise held at s modulo ``ReorderDepth``;
+* any other d is dropped, and its range is reported in a RANGE NAK once the
+  release point reaches it.
+
+The NAK reports the lowest missing sequence number. It is SINGLE when
+``nak_seq+1`` has arrived, or when ``nak_seq`` is the last sequence number
+known to have been sent. It is RANGE otherwise. A NULL flit's ``seq`` tells
+the receiver the last sequence number sent (``seq-1``), so a lost tail is
+reported too. A NULL flit whose ``seq`` lies behind what was received is
+ignored. NULL and DATA flits are used for sequencing only under the same
+handshake rule, and a header with ``link_state`` 3 or ``credit_ch`` above 4
+is forwarded for counting but not used. While ``nak_valid`` is 0,
+``nak_mode`` and ``nak_seq`` are zero.
+
+A received header reaches the replay unit, the packer and the link state
+machine at most 4 cycles after its row 0 leaves ``bry_protect``. The
+receive state in transmitted headers reflects a flit at most 8 cycles after
+its row 1. No released row is presented in the cycle after a clear.
 
 Link-state handshake
 --------------------

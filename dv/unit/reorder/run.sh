@@ -1,0 +1,101 @@
+#!/usr/bin/env bash
+# Build and run the receive sequencing unit testbench
+set -u
+
+build=$(realpath -m "${1:-build/unit/reorder}")
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+cd "$root"
+
+fail() {
+  echo "$1"
+  echo "0 passed, 1 failed"
+  exit 1
+}
+
+# Refuse to pass without the unit
+if [ ! -f rtl/bry_reorder.sv ]; then
+  fail "error: rtl/bry_reorder.sv does not exist, so bry_reorder has not been tested"
+fi
+
+sources=(rtl/bry_pkg.sv rtl/if/*.sv rtl/prim/*.sv rtl/bry_reorder*.sv)
+[ -f dv/sva/bry_reorder_sva.sv ] && sources+=(dv/sva/bry_reorder_sva.sv)
+sources+=(dv/unit/reorder/bry_reorder_tb.sv)
+
+mkdir -p "$build/logs"
+
+# Build one testbench per size. The C++ is compiled without optimization because each
+# run takes seconds and an optimized build of the 1,024-bit rows takes minutes.
+sizes=("full 10 128" "seq4 4 4" "seq5 5 4")
+for size in "${sizes[@]}"; do
+  read -r name seq_w depth <<< "$size"
+  echo "building $name: SeqW $seq_w, ReorderDepth $depth"
+  verilator --binary --timing --assert -Wno-fatal -x-initial unique -x-assign unique \
+    --build-jobs 0 -CFLAGS -O0 --top-module bry_reorder_tb \
+    -GSeqW="$seq_w" -GReorderDepth="$depth" -Mdir "$build/$name" -o Vbry_reorder_tb \
+    "${sources[@]}" > "$build/$name.build.log" 2>&1 \
+    || { tail -30 "$build/$name.build.log"; fail "build of $name failed"; }
+done
+
+passed=0
+failed=0
+failures=()
+
+run() {
+  local size=$1 test=$2 seed=$3
+  shift 3
+  local log="$build/logs/${size}_${test}_${seed}.log"
+  echo "running $test seed $seed at size $size"
+  timeout 900 "$build/$size/Vbry_reorder_tb" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    +test="$test" +seed="$seed" "$@" > "$log" 2>&1
+  local status=$?
+  grep -E "^(ERROR|state:|rate:|random: done|checked:|model:|clear:|reset:|%Error)" "$log" \
+    | head -n 40 | sed 's/^/  /'
+  if [ "$status" -eq 0 ] && grep -q "^PASS" "$log"; then
+    passed=$((passed + 1))
+    echo "  pass"
+  else
+    failed=$((failed + 1))
+    failures+=("$size/$test/$seed")
+    echo "  FAIL (exit $status, log $log)"
+  fi
+}
+
+# Default sizes
+run full single 1
+run full range 1
+run full wrap 1
+run full dup 1
+run full ahead 1
+run full tail 1
+run full fullrate 1
+run full handshake 1
+run full badhdr 1
+run full clear 3
+run full reset 5
+for seed in 1 2 3; do run full random "$seed"; done
+for seed in 4 5; do run full storm "$seed"; done
+run full backtoback 6
+for seed in 7 8 9; do run full chaos "$seed"; done
+
+# Small sizes, where wrap and the drop-ahead rule come quickly
+for size in seq4 seq5; do
+  run "$size" single 1
+  run "$size" range 1
+  run "$size" wrap 1
+  run "$size" dup 1
+  run "$size" ahead 1
+  run "$size" tail 1
+  run "$size" fullrate 1
+  run "$size" handshake 1
+  run "$size" clear 3
+  run "$size" reset 5
+  run "$size" badhdr 1
+  for seed in 11 12 13; do run "$size" random "$seed"; done
+  for seed in 14 15; do run "$size" storm "$seed"; done
+  run "$size" backtoback 16
+  for seed in 17 18 19 20; do run "$size" chaos "$seed"; done
+done
+
+[ "$failed" -eq 0 ] || echo "failed: ${failures[*]}"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
