@@ -395,6 +395,24 @@ handshake rule, and a header with ``link_state`` 3 or ``credit_ch`` above 4
 is forwarded for counting but not used. While ``nak_valid`` is 0,
 ``nak_mode`` and ``nak_seq`` are zero.
 
+Resend rules
+~~~~~~~~~~~~
+
+A NAK frees entries as any header does. Its resend request is dropped while a
+resend runs, whether its range lies inside the running one or not, and the
+NAK, repeated in later headers, acts after the resend ends. One register holds
+the last ``nak_seq`` acted on, with one ``NAK_HOLDOFF`` timer, and a NAK for
+the same ``nak_seq`` is not acted on again before the timer runs out. Full
+resends have their own holdoff timer. A replay timeout or a retrain starts a
+full resend only when that timer has run out. A retrain replaces a running
+resend, and the replay timeout does not fire while a resend runs. A resend
+skips entries that were freed after it started. Resent flits carry the
+current ack, NAK and credit fields with their original sequence number.
+
+The sender counts a protocol error for an ack or NAK beyond the last sequence
+number sent, and for a NAK outside the window or for a sequence it does not
+hold.
+
 A received header reaches the replay unit, the packer and the link state
 machine at most 4 cycles after its row 0 leaves ``bry_protect``. The
 receive state in transmitted headers reflects a flit at most 8 cycles after
@@ -415,10 +433,17 @@ SYNC (sends NULL)      stay              to RUN                to RUN
 RUN (sends DATA)       peer reset        stay                  stay
 =====================  ================  ====================  =================
 
-Only good flits count. A DATA flit is accepted by the receiver when its header
-says RUN and the local state is RUN, or is SYNC and moves to RUN with this
-flit. Ack, NAK and credit fields are used only from headers that say RUN while
-the local state is RUN.
+Only good flits count. A flit is processed in the state it moves the receiver
+to, so a DATA flit is accepted when its header says RUN and the local state
+is RUN, or is SYNC and moves to RUN with this flit. Ack, NAK, credit fields
+and the NULL flit's next sequence are used only from headers that say RUN
+while the local state is RUN.
+
+After a reset of the block, the receive side ignores the PHY for 1,024 cycles,
+well over a round trip. Without this quiet time, flits that the peer sent
+before the reset could reach the new session. For example, the peer reaches
+RUN and sends DATA 0 while this instance is in SYNC, and this instance is
+reset and back in SYNC before that flit arrives.
 
 A peer reset seen in RUN clears the link layer (see `Link failure and
 clear`_), counts a peer reset and returns the local state to FRESH.

@@ -33,6 +33,8 @@ module bry_lsm
            bry_link_if.src                    link
 );
 
+  localparam int unsigned QuietW = $clog2(QuietCycles + 1);
+
   logic train_en;
   logic [7:0] retrain_thresh;
   logic [7:0] retrain_limit;
@@ -54,11 +56,25 @@ module bry_lsm
   logic fail_event;
   logic peer_reset_event;
   logic header_err_event;
+  logic [QuietW-1:0] quiet_count;
+  logic quiet_done;
 
   // Classify decoded flits
   assign flit_good = evt.fec_flit && !evt.fec_bad;
   assign flit_bad = evt.fec_flit && evt.fec_bad;
-  assign rx_start = phy_rx_valid && phy_rx_sos;
+  assign rx_start = phy_rx_valid && phy_rx_sos && quiet_done;
+
+  // Ignore the receive side for QuietCycles after reset, so that flits sent to
+  // this instance before its reset can never reach the new session
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_count <= '0;
+    end else if (!quiet_done) begin
+      quiet_count <= quiet_count + 1'b1;
+    end
+  end
+
+  assign quiet_done = (quiet_count == QuietW'(QuietCycles));
 
   // Transmit in ALIGN and UP
   assign tx_run_next = (state_next == LsmAlign) || (state_next == LsmUp);
@@ -104,8 +120,8 @@ module bry_lsm
       .clk         (clk),
       .rst_n       (rst_n),
       .tx_run_next (tx_run_next),
-      .rx_aligning (state == LsmAlign),
-      .rx_running  (state == LsmUp),
+      .rx_aligning (state == LsmAlign && quiet_done),
+      .rx_running  (state == LsmUp && quiet_done),
       .tx_valid    (tx_in.valid),
       .tx_half     (tx_in.half),
       .tx_bytes    (tx_in.bytes),

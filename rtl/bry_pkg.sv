@@ -53,6 +53,7 @@ package bry_pkg;
   localparam int unsigned MaxOutstanding = 64;
   localparam int unsigned StageBeats = 8;
   localparam int unsigned SosPeriodFlits = 64;
+  localparam int unsigned QuietCycles = 1024;
 
   // Flit header fields
   typedef enum logic [0:0] {
