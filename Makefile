@@ -11,6 +11,7 @@ JOBS     ?= $(shell nproc)
 
 RTL_F    := rtl/bry.f
 TB_F     := dv/tb/bry_tb.f
+SVA_F    := dv/sva/bry_sva.f
 VENV     := $(BUILD)/venv
 PYTHON   := $(VENV)/bin/python3
 TB_DIR   := $(BUILD)/tb
@@ -53,16 +54,16 @@ elab:
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab.log syn/elab.ys
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
-$(TB_BIN): $(RTL_SRC) $(TB_SRC) $(RTL_F) $(TB_F)
+$(TB_BIN): $(RTL_SRC) $(TB_SRC) $(RTL_F) $(TB_F) $(SVA_F)
 	@mkdir -p $(TB_DIR)
-	verilator $(VFLAGS) -f $(RTL_F) -f $(TB_F) --top-module bry_tb_top -Mdir $(TB_DIR) \
+	verilator $(VFLAGS) -f $(RTL_F) -f $(SVA_F) -f $(TB_F) --top-module bry_tb_top -Mdir $(TB_DIR) \
 	  -o Vbry_tb_top > $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
 
 test: venv $(TB_BIN)
 	PYTHON=$(PYTHON) BUILD=$(BUILD) bash dv/regress.sh "$(TEST)" $(SEED) $(FLIT_ERR) $(BYTE_ERR)
 
 model:
-	bash model/run.sh $(BUILD)/model
+	bash model/run.sh
 
 formal:
 	bash formal/run.sh "$(PROOF)" $(BUILD)/formal

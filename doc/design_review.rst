@@ -174,3 +174,15 @@ Second review
        clear, so it returns nothing in the new session.
      - Directed test with READY low on each port through a peer reset: not
        yet written.
+   * - DR18
+     - Found by the link model. The peer reaches RUN and sends DATA 0 while
+       this instance is in SYNC, then this instance is reset and is back in
+       SYNC before the flit arrives. The stale flit moves it to RUN, the
+       peer later gets an ack for a flit it never sent, and the new
+       sequence 0 is dropped as a duplicate.
+     - high
+     - After a reset of the block, the receive side ignores the PHY for
+       1,024 cycles, well over a round trip.
+     - Murphi link model, ``link_reset`` run (``make model``). Directed test:
+       not yet written.
+

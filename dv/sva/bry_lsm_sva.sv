@@ -79,16 +79,17 @@ module bry_lsm_sva
   // PHY
   a_tx_idle :
   assert property (@(posedge clk)
-      state == LsmDisabled || state == LsmTrain || state == LsmFailed |-> !phy_tx_valid);
+      rst_n && live_q && (state == LsmDisabled || state == LsmTrain || state == LsmFailed)
+      |-> !phy_tx_valid);
 
   a_tx_sos :
-  assert property (@(posedge clk) phy_tx_sos |-> phy_tx_valid);
+  assert property (@(posedge clk) rst_n && live_q && phy_tx_sos |-> phy_tx_valid);
 
   a_train_req :
-  assert property (@(posedge clk) phy_train_req == (state == LsmTrain));
+  assert property (@(posedge clk) rst_n && live_q |-> phy_train_req == (state == LsmTrain));
 
   a_reset_idle :
-  assert property (@(posedge clk) !live_q |-> !phy_tx_valid && !phy_train_req && !clear);
+  assert property (@(posedge clk) rst_n && !live_q |-> !phy_tx_valid && !phy_train_req && !clear);
 
   // Receive halves
   a_rx_pair :
@@ -105,7 +106,7 @@ module bry_lsm_sva
   assert property (@(posedge clk) rst_n && apb_psel && apb_penable |-> apb_pready);
 
   a_pslverr_ready :
-  assert property (@(posedge clk) apb_pslverr |-> apb_pready);
+  assert property (@(posedge clk) rst_n && apb_pslverr |-> apb_pready);
 
   // Counters move only up unless written
   for (genvar index = 0; index < Counters; index++) begin : g_counter

@@ -1,0 +1,6 @@
+dv/sva/bry_axi_sub_sva.sv
+dv/sva/bry_axi_mgr_sva.sv
+dv/sva/bry_pack_sva.sv
+dv/sva/bry_protect_sva.sv
+dv/sva/bry_unpack_sva.sv
+dv/sva/bry_lsm_sva.sv
