@@ -40,7 +40,9 @@ lint:
 	@echo "lint: verilator simulation build"
 	$(LINT) -f $(RTL_F) --top-module bry_top
 	@echo "lint: verilator synthesis build"
-	$(LINT) -DSYNTHESIS -DBRY_ASAP7_MACROS -f $(RTL_F) dv/macro/fakeram7_256x256.sv \
+	@# UNUSEDSIGNAL: with SYNTHESIS defined, signals read only by assertions are
+	@# unused; the simulation build above checks unused signals.
+	$(LINT) -Wno-UNUSEDSIGNAL -DSYNTHESIS -DBRY_ASAP7_MACROS -f $(RTL_F) dv/macro/fakeram7_256x256.sv \
 	  dv/macro/fakeram7_64x256.sv dv/macro/fakeregfile_128x64.sv dv/macro/fakeregfile_64x64.sv \
 	  --top-module bry_top
 	@echo "lint: slang simulation build"

@@ -1,6 +1,9 @@
 // Remote AXI manager port
 
-module bry_axi_mgr (
+module bry_axi_mgr #(
+    parameter int unsigned MaxOutstanding = 64,
+    parameter int unsigned RStageDepth = 64
+) (
     input  logic                                  clk,
     input  logic                                  rst_n,
     output logic                                  m_axi_awvalid,
@@ -53,7 +56,6 @@ module bry_axi_mgr (
   import bry_pkg::*;
 
   // Size R staging at one tile depth, the smallest RAM that the wrapper maps to macros
-  localparam int unsigned RStageDepth = 64;
   localparam int unsigned BStageDepth = 4;
   localparam int unsigned LenDepth = MaxOutstanding + 2;
   localparam int unsigned LenCountW = $clog2(LenDepth + 1);

@@ -195,7 +195,9 @@ module bry_top #(
   );
 
   // Remote manager port
-  bry_axi_mgr u_axi_mgr (
+  bry_axi_mgr #(
+      .MaxOutstanding(MaxOutstanding)
+  ) u_axi_mgr (
       .clk           (clk),
       .rst_n         (rst_n),
       .m_axi_awvalid (m_axi_awvalid),
