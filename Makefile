@@ -17,7 +17,7 @@ PYTHON   := $(VENV)/bin/python3
 TB_DIR   := $(BUILD)/tb
 TB_BIN   := $(TB_DIR)/Vbry_tb_top
 RTL_SRC  := $(shell sed -e 's/\#.*//' $(RTL_F) 2>/dev/null)
-TB_SRC   := $(wildcard dv/tb/*.sv dv/tests/*.sv dv/sva/*.sv)
+TB_SRC   := $(wildcard dv/tb/*.sv dv/tests/*.svh dv/sva/*.sv)
 
 # Lint flags. UNUSEDPARAM: package constants are shared by every unit, and
 # each unit uses only some of them.

@@ -1,9 +1,9 @@
 #!/usr/bin/env bash
 # Regression runner
 #
-# Runs one test (first argument) or every line of dv/tests/regress.list.
-# A line marked "known" is a listed known issue: it runs and its result is
-# printed, but it does not count towards the failures.
+# Runs one test (first argument) or every line of dv/tests/regress.list, up
+# to REGRESS_JOBS at a time. A line marked "known" is a listed known issue: it
+# runs and its result is printed, but it does not count towards the failures.
 set -u
 cd "$(dirname "$0")/.."
 
@@ -12,18 +12,14 @@ seed_arg=${2:-1}
 flit_err_arg=${3:-0}
 byte_err_arg=${4:-0}
 build=${BUILD:-build}
+jobs=${REGRESS_JOBS:-4}
 list=dv/tests/regress.list
+mkdir -p "$build/logs"
 
-passed=0
-failed=0
-known_failed=0
-failures=()
-
+# Run one test into its own log and record its exit code
 run_one() {
   local name=$1 kind=$2 seed=$3 flit_err=$4 byte_err=$5
   local log="$build/logs/${name}_${seed}.log"
-  mkdir -p "$build/logs"
-  echo "regress: running $name seed $seed flit_err $flit_err byte_err $byte_err"
   local start=$SECONDS
   if [ "$kind" = unit ]; then
     bash "dv/unit/${name%_unit}/run.sh" "$build/unit/${name%_unit}" "$seed" > "$log" 2>&1
@@ -31,16 +27,25 @@ run_one() {
     bash dv/run_test.sh "$name" "$seed" "$flit_err" "$byte_err" "$build" > "$log" 2>&1
   fi
   local rc=$?
-  grep -E "^(PASS|FAIL|RESULT|MEASURE|  )" "$log" | tail -n 12
-  echo "regress: $name exit $rc after $((SECONDS - start)) s"
+  echo "$rc $((SECONDS - start))" > "$log.rc"
   return $rc
 }
 
+# Print the summary lines of one finished test
+show() {
+  local name=$1 seed=$2
+  local log="$build/logs/${name}_${seed}.log"
+  grep -E "^(PASS|FAIL|MEASURE|[0-9]+ passed)|Assertion failed|%Error" "$log" | tail -n 12
+  read -r rc secs < "$log.rc"
+  echo "regress: $name seed $seed exit $rc after $secs s"
+  return "$rc"
+}
+
 if [ -n "$only" ]; then
-  line=$(awk -v n="$only" '$1 == n {print; exit}' "$list")
-  kind=$(echo "$line" | awk '{print $2}')
-  [ -n "$kind" ] || kind=top
-  if run_one "$only" "$kind" "$seed_arg" "$flit_err_arg" "$byte_err_arg"; then
+  kind=$(awk -v n="$only" '$1 == n {print $2; exit}' "$list")
+  echo "regress: running $only seed $seed_arg flit_err $flit_err_arg byte_err $byte_err_arg"
+  run_one "$only" "${kind:-top}" "$seed_arg" "$flit_err_arg" "$byte_err_arg"
+  if show "$only" "$seed_arg"; then
     echo "1 passed, 0 failed"
     exit 0
   fi
@@ -48,18 +53,43 @@ if [ -n "$only" ]; then
   exit 1
 fi
 
+# Start every test of the list
+entries=()
 while read -r name kind seed flit_err byte_err status; do
   case "$name" in ''|\#*) continue ;; esac
-  if run_one "$name" "$kind" "$seed" "$flit_err" "$byte_err"; then
+  entries+=("$name $kind $seed $flit_err $byte_err ${status:-}")
+done < "$list"
+
+running=0
+for entry in "${entries[@]}"; do
+  set -- $entry
+  echo "regress: starting $1 seed $3"
+  run_one "$1" "$2" "$3" "$4" "$5" &
+  running=$((running + 1))
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+# Report in list order
+passed=0
+failed=0
+known_failed=0
+failures=()
+for entry in "${entries[@]}"; do
+  set -- $entry
+  if show "$1" "$3"; then
     passed=$((passed + 1))
-  elif [ "${status:-}" = known ]; then
+  elif [ "${6:-}" = known ]; then
     known_failed=$((known_failed + 1))
-    echo "regress: $name failed as listed in the known issues"
+    echo "regress: $1 failed as listed in the known issues"
   else
     failed=$((failed + 1))
-    failures+=("$name")
+    failures+=("$1")
   fi
-done < "$list"
+done
 
 [ "$known_failed" -eq 0 ] || echo "regress: $known_failed known-issue tests failed as listed"
 [ "$failed" -eq 0 ] || echo "regress: failed: ${failures[*]}"

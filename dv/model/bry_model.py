@@ -1,0 +1,599 @@
+#!/usr/bin/env python3
+"""Berehynia-LL transaction-level model."""
+
+import argparse
+import os
+import random
+import sys
+
+LINE_BYTES = 128
+PAGE_BYTES = 4096
+MASK64 = (1 << 64) - 1
+FULL_STRB = (1 << LINE_BYTES) - 1
+
+OKAY, EXOKAY, SLVERR, DECERR = 0, 1, 2, 3
+FIXED, INCR, WRAP, RESERVED = 0, 1, 2, 3
+
+# Memory behind each instance's m_axi
+SALT = {"a": 10, "b": 11}
+OTHER = {"a": "b", "b": "a"}
+
+# Far memory answers by address region (bits 47:44)
+REGION_SLVERR = 0xE
+REGION_DECERR = 0xD
+
+# Register map: offset, name, access, reset, implemented bits
+REGISTERS = [
+    (0x000, "CTRL", "RW", 0x0, 0x1),
+    (0x004, "STATUS", "RO", 0x0, 0xFF),
+    (0x010, "RETRAIN_THRESH", "RW", 4, 0xFF),
+    (0x014, "RETRAIN_LIMIT", "RW", 3, 0xFF),
+    (0x018, "RECOVER_FLITS", "RW", 64, 0xFFFF),
+    (0x01C, "TRAIN_TIMEOUT", "RW", 32768, 0xFFFFF),
+    (0x020, "ALIGN_TIMEOUT", "RW", 2048, 0xFFFF),
+    (0x024, "SILENCE_TIMEOUT", "RW", 4096, 0xFFFF),
+    (0x028, "REPLAY_TIMEOUT", "RW", 1024, 0xFFFF),
+    (0x02C, "NAK_HOLDOFF", "RW", 256, 0xFFF),
+    (0x030, "RESP_WEIGHT", "RW", 4, 0xF),
+    (0x040, "ERR_CNT", "RC", 0, 0xFFFFFFFF),
+    (0x044, "CNT_CORRECTED", "RC", 0, 0xFFFFFFFF),
+    (0x048, "CNT_BAD_FLIT", "RC", 0, 0xFFFFFFFF),
+    (0x04C, "CNT_NAK_TX", "RC", 0, 0xFFFFFFFF),
+    (0x050, "CNT_NAK_RX", "RC", 0, 0xFFFFFFFF),
+    (0x054, "CNT_RESEND", "RC", 0, 0xFFFFFFFF),
+    (0x058, "CNT_FULL_RESEND", "RC", 0, 0xFFFFFFFF),
+    (0x05C, "CNT_RETRAIN", "RC", 0, 0xFFFFFFFF),
+    (0x060, "CNT_LINK_FAIL", "RC", 0, 0xFFFFFFFF),
+    (0x064, "CNT_PEER_RESET", "RC", 0, 0xFFFFFFFF),
+    (0x068, "CNT_PROTO_ERR", "RC", 0, 0xFFFFFFFF),
+    (0x06C, "CNT_ILLEGAL_BURST", "RC", 0, 0xFFFFFFFF),
+]
+UNMAPPED = [0x008, 0x00C, 0x034, 0x038, 0x03C, 0x070, 0x074, 0x100, 0x800, 0xFFC]
+
+
+def init_word(salt, seed, word):
+    """Initial content of the 8-byte word at byte address 8*word."""
+    value = (word * 0x9E3779B97F4A7C15 + seed * 0xD1B54A32D192ED03
+             + salt * 0x94D049BB133111EB) & MASK64
+    value ^= value >> 29
+    value = (value * 0xBF58476D1CE4E5B9) & MASK64
+    value ^= value >> 32
+    return value
+
+
+class Memory:
+    """Byte memory of 128-byte lines, filled from init_word until written."""
+
+    def __init__(self, salt, seed):
+        self.salt = salt
+        self.seed = seed
+        self.lines = {}
+
+    def initial_line(self, line):
+        data = 0
+        for k in range(16):
+            data |= init_word(self.salt, self.seed, line * 16 + k) << (64 * k)
+        return data
+
+    def read_line(self, line):
+        if line in self.lines:
+            return self.lines[line]
+        return self.initial_line(line)
+
+    def write_line(self, line, data, strb):
+        mask = 0
+        for byte in range(LINE_BYTES):
+            if (strb >> byte) & 1:
+                mask |= 0xFF << (8 * byte)
+        old = self.read_line(line)
+        self.lines[line] = (old & ~mask) | (data & mask)
+
+
+def beat_addresses(addr, length, size, burst):
+    """Address of every beat, from the burst address equations."""
+    number_bytes = 1 << size
+    burst_length = length + 1
+    aligned = (addr // number_bytes) * number_bytes
+    if burst == FIXED:
+        return [addr] * burst_length
+    addresses = [addr]
+    if burst == WRAP:
+        span = number_bytes * burst_length
+        boundary = (addr // span) * span
+        for n in range(2, burst_length + 1):
+            offset = (aligned - boundary + (n - 1) * number_bytes) % span
+            addresses.append(boundary + offset)
+        return addresses
+    for n in range(2, burst_length + 1):
+        addresses.append(aligned + (n - 1) * number_bytes)
+    return addresses
+
+
+def byte_lanes(address, size):
+    """Strobe of the byte lanes that a beat at this address may write."""
+    number_bytes = 1 << size
+    aligned = (address // number_bytes) * number_bytes
+    lower = address % LINE_BYTES
+    upper = aligned + number_bytes - 1 - (address // LINE_BYTES) * LINE_BYTES
+    strb = 0
+    for lane in range(lower, upper + 1):
+        strb |= 1 << lane
+    return strb
+
+
+def is_legal(addr, length, size, burst):
+    """Burst legality of the subordinate port."""
+    if burst == RESERVED:
+        return False
+    if burst == WRAP:
+        return length in (1, 3, 7, 15) and addr % (1 << size) == 0
+    if burst == INCR:
+        aligned = (addr >> size) << size
+        last = aligned + (length + 1) * (1 << size) - 1
+        return (addr >> 12) == (last >> 12)
+    return length <= 15
+
+
+def region_resp(addr):
+    region = (addr >> 44) & 0xF
+    if region == REGION_SLVERR:
+        return SLVERR
+    if region == REGION_DECERR:
+        return DECERR
+    return OKAY
+
+
+def lines_of(addresses):
+    return {address // LINE_BYTES for address in addresses}
+
+
+class Side:
+    """Stimulus and expectations of one instance's s_axi."""
+
+    def __init__(self, name, model):
+        self.name = name
+        self.model = model
+        self.stim = []
+        self.expect = []
+        self.far = []
+        self.tag = 0
+        self.illegal = 0
+        self.far_reads = 0
+        self.far_writes = 0
+
+    @property
+    def far_memory(self):
+        return self.model.memory[OTHER[self.name]]
+
+    def _request_fields(self, rng):
+        if rng is None:
+            return (0, 0, 0, 0, 0)
+        return (0, rng.randrange(16), rng.randrange(8), rng.randrange(16),
+                rng.randrange(16))
+
+    def read(self, ident, addr, length, size, burst, rng=None):
+        phase = self.model.phase
+        tag = self.tag
+        self.tag += 1
+        fields = self._request_fields(rng)
+        self.stim.append(("R", tag, ident, addr, length, size, burst, phase)
+                         + fields)
+        beats = []
+        if is_legal(addr, length, size, burst):
+            addresses = beat_addresses(addr, length, size, burst)
+            self.model.claim_read(self.name, lines_of(addresses))
+            for address in addresses:
+                data = self.far_memory.read_line(address // LINE_BYTES)
+                beats.append((region_resp(addr), data))
+            self.far.append(("AR", ident, addr, length, size, burst) + fields)
+            self.far_reads += 1
+        else:
+            beats = [(SLVERR, 0)] * (length + 1)
+            self.illegal += 1
+        self.expect.append(("RX", tag, beats))
+        return tag
+
+    def write(self, ident, addr, length, size, burst, beats, rng=None):
+        """Write a burst; beats is a list of (strb, data)."""
+        assert len(beats) == length + 1
+        phase = self.model.phase
+        tag = self.tag
+        self.tag += 1
+        fields = self._request_fields(rng)
+        self.stim.append(("W", tag, ident, addr, length, size, burst, phase)
+                         + fields + (beats,))
+        if is_legal(addr, length, size, burst):
+            addresses = beat_addresses(addr, length, size, burst)
+            self.model.claim_write(self.name, lines_of(addresses))
+            for address, (strb, data) in zip(addresses, beats):
+                self.model.pending_writes.append(
+                    (OTHER[self.name], address // LINE_BYTES, data, strb))
+            self.expect.append(("BX", tag, region_resp(addr)))
+            self.far.append(("AW", ident, addr, length, size, burst) + fields)
+            self.far_writes += 1
+            first = min(addresses) // LINE_BYTES
+            last = max(addresses) // LINE_BYTES
+            self.model.guard_lines[OTHER[self.name]].update(
+                set(range(first - 1, last + 2)))
+        else:
+            self.expect.append(("BX", tag, SLVERR))
+            self.illegal += 1
+        return tag
+
+
+class Model:
+
+    def __init__(self, seed):
+        self.seed = seed
+        self.phase = 0
+        self.memory = {side: Memory(SALT[side], seed) for side in "ab"}
+        self.sides = {side: Side(side, self) for side in "ab"}
+        self.pending_writes = []
+        self.read_lines = {"a": set(), "b": set()}
+        self.written_lines = {"a": set(), "b": set()}
+        self.guard_lines = {"a": set(), "b": set()}
+        self.touched = {"a": set(), "b": set()}
+        self.registers = False
+
+    # Reads and writes in one phase must not share a line because their
+    # order at the far memory is free.
+    def claim_read(self, side, lines):
+        memory = OTHER[side]
+        if lines & self.written_lines[memory]:
+            raise ValueError("read meets a write in one phase")
+        self.read_lines[memory] |= lines
+
+    def claim_write(self, side, lines):
+        memory = OTHER[side]
+        if lines & (self.written_lines[memory] | self.read_lines[memory]):
+            raise ValueError("write meets another access in one phase")
+        self.written_lines[memory] |= lines
+        self.touched[memory] |= lines
+
+    def conflict(self, side, lines, write):
+        memory = OTHER[side]
+        busy = set(self.written_lines[memory])
+        if write:
+            busy |= self.read_lines[memory]
+        return bool(lines & busy)
+
+    def barrier(self):
+        for memory, line, data, strb in self.pending_writes:
+            self.memory[memory].write_line(line, data, strb)
+        self.pending_writes = []
+        self.read_lines = {"a": set(), "b": set()}
+        self.written_lines = {"a": set(), "b": set()}
+        self.phase += 1
+
+    def write_case(self, folder, test):
+        self.barrier()
+        os.makedirs(folder, exist_ok=True)
+        for name, side in self.sides.items():
+            with open(os.path.join(folder, f"stim_{name}.txt"), "w") as out:
+                for entry in side.stim:
+                    head = entry[:13]
+                    out.write("%s %d %x %x %d %d %d %d %d %x %x %x %x\n" % head)
+                    if entry[0] == "W":
+                        for strb, data in entry[13]:
+                            out.write("D %032x %0256x\n" % (strb, data))
+            with open(os.path.join(folder, f"exp_{name}.txt"), "w") as out:
+                for entry in side.expect:
+                    if entry[0] == "RX":
+                        out.write("RX %d %d\n" % (entry[1], len(entry[2])))
+                        for resp, data in entry[2]:
+                            out.write("E %d %0256x\n" % (resp, data))
+                    else:
+                        out.write("BX %d %d\n" % (entry[1], entry[2]))
+            # Requests that reach the far m_axi, in order per channel
+            with open(os.path.join(folder, f"far_{OTHER[name]}.txt"), "w") as out:
+                for entry in side.far:
+                    out.write("%s %x %x %d %d %d %x %x %x %x %x\n" % entry)
+            memory = self.memory[name]
+            with open(os.path.join(folder, f"mem_{name}.txt"), "w") as out:
+                for line in sorted(self.touched[name] | self.guard_lines[name]):
+                    if line < 0:
+                        continue
+                    out.write("M %x %0256x\n" % (line, memory.read_line(line)))
+        with open(os.path.join(folder, "counts.txt"), "w") as out:
+            for name, side in self.sides.items():
+                out.write("illegal_%s %d\n" % (name, side.illegal))
+                out.write("far_ar_%s %d\n" % (OTHER[name], side.far_reads))
+                out.write("far_aw_%s %d\n" % (OTHER[name], side.far_writes))
+                out.write("reads_%s %d\n" % (name, sum(
+                    1 for entry in side.stim if entry[0] == "R")))
+                out.write("writes_%s %d\n" % (name, sum(
+                    1 for entry in side.stim if entry[0] == "W")))
+        with open(os.path.join(folder, "regs.txt"), "w") as out:
+            for offset, name, access, reset, mask in REGISTERS:
+                out.write("REG %x %s %s %x %x\n" % (offset, name, access, reset,
+                                                   mask))
+            for offset in UNMAPPED:
+                out.write("NONE %x\n" % offset)
+        with open(os.path.join(folder, "case.txt"), "w") as out:
+            out.write("test %s\nseed %d\n" % (test, self.seed))
+
+
+# Test stimulus
+
+
+def full_beats(rng, count):
+    return [(FULL_STRB, rng.getrandbits(1024)) for _ in range(count)]
+
+
+def random_strobes(rng, lanes):
+    choice = rng.randrange(8)
+    if choice == 0:
+        return 0
+    if choice < 5:
+        return lanes
+    return lanes & rng.getrandbits(LINE_BYTES)
+
+
+def lane_beats(rng, addr, length, size, burst, zero=False):
+    beats = []
+    for address in beat_addresses(addr, length, size, burst):
+        lanes = byte_lanes(address, size)
+        strb = 0 if zero else random_strobes(rng, lanes)
+        beats.append((strb, rng.getrandbits(1024)))
+    return beats
+
+
+def gen_rd_stream(model, rng):
+    side = model.sides["a"]
+    base = 0x0000_1000_0000
+    for index in range(2000):
+        side.read(index % 16, base + index * 2048, 15, 7, INCR)
+
+
+def gen_mix_bidir(model, rng):
+    for name in "ab":
+        side = model.sides[name]
+        read_base = 0x0000_1000_0000
+        write_base = 0x0000_2000_0000
+        reads = writes = 0
+        for index in range(2000):
+            if (rng.random() < 0.5 and reads < 1000) or writes >= 1000:
+                side.read(reads % 16, read_base + reads * 2048, 15, 7, INCR)
+                reads += 1
+            else:
+                side.write(writes % 16, write_base + writes * 2048, 15, 7, INCR,
+                           full_beats(rng, 16))
+                writes += 1
+
+
+def gen_wrap_4k(model, rng):
+    for name in "ab":
+        side = model.sides[name]
+        page = 0x0000_3000_0000 + (0x10000 if name == "b" else 0)
+        cases = [
+            (page + 0xF80, 15, 7),
+            (page + 0x1000 + 0x800, 15, 7),
+            (page + 0x2000 + 0xFC0, 15, 6),
+            (page + 0x3000 + 0xF00, 7, 7),
+            (page + 0x4000 + 0xFF0, 15, 4),
+            (page + 0x5000 + 0xC00, 15, 7),
+        ]
+        for ident, (addr, length, size) in enumerate(cases):
+            side.write(ident, addr, length, size, WRAP,
+                       lane_beats(rng, addr, length, size, WRAP))
+    model.barrier()
+    for name in "ab":
+        side = model.sides[name]
+        page = 0x0000_3000_0000 + (0x10000 if name == "b" else 0)
+        for index in range(6):
+            start = page + index * 0x1000
+            side.read(index, start, 31, 7, INCR)
+        side.read(7, page + 0xF80, 15, 7, WRAP)
+        side.read(8, page + 0x2000 + 0xFC0, 15, 6, WRAP)
+        side.read(9, page + 0x4000 + 0xFF0, 15, 4, WRAP)
+        side.read(10, page + 0x6000, 0, 7, INCR)
+
+
+def gen_wstrb_zero_256(model, rng):
+    for name in "ab":
+        side = model.sides[name]
+        page = 0x0000_4000_0000 + (0x100000 if name == "b" else 0)
+        # A 256-beat INCR burst inside one 4 KB page needs 16-byte beats.
+        side.write(3, page, 255, 4, INCR, lane_beats(rng, page, 255, 4, INCR,
+                                                     zero=True))
+    model.barrier()
+    for name in "ab":
+        side = model.sides[name]
+        page = 0x0000_4000_0000 + (0x100000 if name == "b" else 0)
+        side.read(3, page, 255, 4, INCR)
+        side.read(4, page, 15, 7, INCR)
+        side.read(4, page + 0x800, 15, 7, INCR)
+
+
+def gen_id_interleave(model, rng):
+    for name in "ab":
+        side = model.sides[name]
+        base = 0x0000_5000_0000
+        for index in range(400):
+            length = rng.randrange(16)
+            side.read(rng.randrange(48), base + index * 2048, length, 7, INCR)
+
+
+def random_burst(rng, side, model, write):
+    """Draw a legal burst that does not meet another access of its phase."""
+    for _ in range(200):
+        burst = rng.choice([FIXED, INCR, INCR, WRAP])
+        size = rng.randrange(8)
+        if burst == WRAP:
+            length = rng.choice([1, 3, 7, 15])
+        elif burst == FIXED:
+            length = rng.randrange(16)
+        else:
+            length = rng.choice([0, 1, 3, 7, 15, rng.randrange(256)])
+        region = rng.choice([0x0, 0x0, 0x0, 0x0, 0x0, 0x7, REGION_SLVERR,
+                             REGION_DECERR])
+        page = (0x6000 + rng.randrange(64)) << 12
+        if burst == WRAP:
+            addr = page + rng.randrange(PAGE_BYTES >> size) * (1 << size)
+        elif burst == INCR:
+            span = (length + 1) << size
+            if span > PAGE_BYTES:
+                continue
+            addr = page + rng.randrange(PAGE_BYTES - span + 1)
+        else:
+            addr = page + rng.randrange(PAGE_BYTES - (1 << size) + 1)
+        region_addr = (region << 44) | (addr & ((1 << 44) - 1))
+        if not is_legal(region_addr, length, size, burst):
+            continue
+        lines = lines_of(beat_addresses(region_addr, length, size, burst))
+        if model.conflict(side.name, lines, write):
+            continue
+        return region_addr, length, size, burst
+    return None
+
+
+def illegal_burst(rng):
+    kind = rng.randrange(5)
+    page = 0x0000_7000_0000 + (rng.randrange(16) << 12)
+    if kind == 0:
+        return page + 0xF00, 3, 7, INCR
+    if kind == 1:
+        return page, rng.choice([2, 5, 6, 12]), 7, WRAP
+    if kind == 2:
+        return page + 0x40, 3, 7, WRAP
+    if kind == 3:
+        return page, rng.randrange(16, 256), 2, FIXED
+    return page, rng.randrange(16), 7, RESERVED
+
+
+def gen_rand_traffic(model, rng):
+    for phase in range(4):
+        for name in "ab":
+            side = model.sides[name]
+            for _ in range(60):
+                write = rng.random() < 0.5
+                ident = rng.randrange(8)
+                if rng.random() < 0.04:
+                    addr, length, size, burst = illegal_burst(rng)
+                else:
+                    drawn = random_burst(rng, side, model, write)
+                    if drawn is None:
+                        continue
+                    addr, length, size, burst = drawn
+                if write:
+                    beats = lane_beats(rng, addr, length, size, burst)
+                    side.write(ident, addr, length, size, burst, beats, rng)
+                else:
+                    side.read(ident, addr, length, size, burst, rng)
+        model.barrier()
+
+
+def gen_illegal_burst(model, rng):
+    for name in "ab":
+        side = model.sides[name]
+        page = 0x0000_7000_0000
+        plan = [
+            (0, page + 0xF80, 1, 7, INCR),
+            (1, page + 0x1000 + 0xE00, 15, 6, INCR),
+            (2, page + 0x2000, 2, 7, WRAP),
+            (3, page + 0x3000, 5, 7, WRAP),
+            (4, page + 0x4000 + 0x40, 3, 7, WRAP),
+            (5, page + 0x5000 + 0x2, 7, 2, WRAP),
+            (6, page + 0x6000, 3, 7, RESERVED),
+            (7, page + 0x7000, 16, 3, FIXED),
+        ]
+        for ident, addr, length, size, burst in plan:
+            side.read(ident, addr, length, size, burst)
+            side.write(ident, addr, length, size, burst,
+                       lane_beats(rng, addr, length, size, burst))
+        # Legal bursts with the same IDs keep their order behind them
+        side.read(0, page + 0x8000, 3, 7, INCR)
+        side.write(2, page + 0x9000, 3, 7, INCR, full_beats(rng, 4))
+        side.read(5, page + 0xA000, 0, 7, INCR)
+
+
+def gen_peer_reset(model, rng):
+    side = model.sides["a"]
+    read_base = 0x0000_1000_0000
+    write_base = 0x0000_2000_0000
+    for index in range(400):
+        if index % 4 == 3:
+            side.write(index % 8, write_base + index * 2048, 15, 7, INCR,
+                       full_beats(rng, 16))
+        else:
+            side.read(index % 16, read_base + index * 2048, 15, 7, INCR)
+
+
+def gen_none(model, rng):
+    pass
+
+
+GENERATORS = {
+    "rd_stream": gen_rd_stream,
+    "replay_storm": gen_rd_stream,
+    "mix_bidir": gen_mix_bidir,
+    "wrap_4k": gen_wrap_4k,
+    "wstrb_zero_256": gen_wstrb_zero_256,
+    "id_interleave": gen_id_interleave,
+    "rand_traffic": gen_rand_traffic,
+    "peer_reset": gen_peer_reset,
+    "bring_up": gen_none,
+    "illegal_burst": gen_illegal_burst,
+    "regs": gen_none,
+}
+
+
+def check_flits(path):
+    """Check dumped flits with the FEC and CRC reference."""
+    sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+    import bry_fec  # pylint: disable=import-outside-toplevel
+    checked = failures = 0
+    with open(path) as dump:
+        for number, line in enumerate(dump):
+            _, kind, sent, wire = line.split()
+            sent = bytes.fromhex(sent)
+            wire = bytes.fromhex(wire)
+            good, _, _ = bry_fec.receive(sent)
+            problem = None
+            if not good:
+                problem = "flit as sent fails FEC or CRC"
+            elif kind in ("0", "1"):
+                good, fixed, _ = bry_fec.receive(wire)
+                if not good or fixed != sent:
+                    problem = "correctable flit not corrected"
+            else:
+                good, _, _ = bry_fec.receive(wire)
+                if good:
+                    problem = "spoiled flit still good"
+            checked += 1
+            if problem:
+                failures += 1
+                if failures <= 10:
+                    print("flit %d: %s" % (number, problem))
+    print("flits: %s checked %d, failures %d" % (path, checked, failures))
+    return 1 if failures or not checked else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--test")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out")
+    parser.add_argument("--check-flits")
+    args = parser.parse_args()
+    if args.check_flits:
+        return check_flits(args.check_flits)
+    if not args.test or not args.out:
+        parser.error("--test and --out are required")
+    if args.test not in GENERATORS:
+        print("unknown test %s" % args.test, file=sys.stderr)
+        return 2
+    model = Model(args.seed)
+    rng = random.Random(args.seed * 7919 + sum(map(ord, args.test)))
+    GENERATORS[args.test](model, rng)
+    model.write_case(args.out, args.test)
+    for name, side in model.sides.items():
+        print("model: %s %s reads %d writes %d illegal %d" % (
+            args.test, name,
+            sum(1 for entry in side.stim if entry[0] == "R"),
+            sum(1 for entry in side.stim if entry[0] == "W"), side.illegal))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

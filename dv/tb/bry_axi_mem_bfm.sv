@@ -1,0 +1,418 @@
+// AXI subordinate memory BFM
+
+module bry_axi_mem_bfm
+  import bry_tb_pkg::*;
+#(
+    parameter string Name = "mem",
+    parameter int Salt = 0
+) (
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic          awvalid,
+    output logic          awready,
+    input  logic [   7:0] awid,
+    input  logic [  47:0] awaddr,
+    input  logic [   7:0] awlen,
+    input  logic [   2:0] awsize,
+    input  logic [   1:0] awburst,
+    input  logic          awlock,
+    input  logic [   3:0] awcache,
+    input  logic [   2:0] awprot,
+    input  logic [   3:0] awqos,
+    input  logic [   3:0] awregion,
+    input  logic          wvalid,
+    output logic          wready,
+    input  logic [1023:0] wdata,
+    input  logic [ 127:0] wstrb,
+    input  logic          wlast,
+    output logic          bvalid,
+    input  logic          bready,
+    output logic [   7:0] bid,
+    output logic [   1:0] bresp,
+    input  logic          arvalid,
+    output logic          arready,
+    input  logic [   7:0] arid,
+    input  logic [  47:0] araddr,
+    input  logic [   7:0] arlen,
+    input  logic [   2:0] arsize,
+    input  logic [   1:0] arburst,
+    input  logic          arlock,
+    input  logic [   3:0] arcache,
+    input  logic [   2:0] arprot,
+    input  logic [   3:0] arqos,
+    input  logic [   3:0] arregion,
+    output logic          rvalid,
+    input  logic          rready,
+    output logic [   7:0] rid,
+    output logic [1023:0] rdata,
+    output logic [   1:0] rresp,
+    output logic          rlast
+);
+
+  typedef struct {
+    req_t   req;
+    int     beat;
+    longint ready_at;
+    int     serial;
+  } burst_t;
+
+  typedef struct {
+    logic [7:0] id;
+    logic [1:0] resp;
+    longint     ready_at;
+  } bresp_t;
+
+  typedef struct {
+    beat_t data;
+    strb_t strb;
+    logic  last;
+  } wbeat_t;
+
+  // Settings
+  int seed = 1;
+  int aw_ready_pct = 100;
+  int w_ready_pct = 100;
+  int ar_ready_pct = 100;
+  int r_gap_pct = 0;
+  int b_gap_pct = 0;
+  int latency_min = 4;
+  int latency_max = 4;
+  bit interleave = 0;
+  bit b_reorder = 0;
+  bit aw_wait_w = 0;
+
+  // State
+  beat_t lines[logic [40:0]];
+  req_t ar_expect[$];
+  req_t aw_expect[$];
+  bit expect_loaded = 0;
+  burst_t reads[$];
+  burst_t writes[$];
+  wbeat_t w_fifo[$];
+  bresp_t b_list[$];
+  int r_serial = -1;
+  int serial = 0;
+  longint cycle = 0;
+  longint aw_count = 0;
+  longint ar_count = 0;
+  longint w_count = 0;
+  longint aw_beats = 0;
+  longint w_count_q = 0;
+  longint aw_beats_q = 0;
+  int errors = 0;
+  bit aw_rand;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR %0d %s: %s", cycle, Name, message);
+  endfunction
+
+  function automatic beat_t read_line(logic [40:0] line);
+    if (lines.exists(line)) return lines[line];
+    return init_line(Salt, seed, line);
+  endfunction
+
+  function automatic void write_line(logic [40:0] line, beat_t data, strb_t strb);
+    beat_t value;
+    value = read_line(line);
+    for (int lane = 0; lane < LineBytes; lane++) begin
+      if (strb[lane]) value[8*lane+:8] = data[8*lane+:8];
+    end
+    lines[line] = value;
+  endfunction
+
+  // Load the requests expected from the far s_axi
+  task automatic load_expect(string file);
+    int fd;
+    string kind;
+    req_t req;
+    fd = $fopen(file, "r");
+    if (fd == 0) begin
+      fail({"cannot open ", file});
+      return;
+    end
+    while ($fscanf(
+        fd,
+        "%s %h %h %d %d %d %h %h %h %h %h",
+        kind,
+        req.id,
+        req.addr,
+        req.len,
+        req.size,
+        req.burst,
+        req.lock,
+        req.cache,
+        req.prot,
+        req.qos,
+        req.region
+    ) == 11) begin
+      if (kind == "AR") ar_expect.push_back(req);
+      else aw_expect.push_back(req);
+    end
+    $fclose(fd);
+    expect_loaded = 1;
+  endtask
+
+  // Compare the final image with the model's
+  task automatic check_image(string file, output int checked);
+    int fd;
+    string kind;
+    logic [40:0] line;
+    beat_t data;
+    beat_t seen;
+    checked = 0;
+    fd = $fopen(file, "r");
+    if (fd == 0) begin
+      fail({"cannot open ", file});
+      return;
+    end
+    while ($fscanf(
+        fd, "%s %h %h", kind, line, data
+    ) == 3) begin
+      seen = read_line(line);
+      checked++;
+      if (seen !== data) begin
+        fail($sformatf(
+             "memory line %0h: expected %s, seen %s", {line, 7'd0}, hex_head(data), hex_head(seen)
+             ));
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic void check_request(string channel, req_t seen, ref req_t expect_queue[$]);
+    req_t want;
+    if (!expect_loaded) return;
+    if (expect_queue.size() == 0) begin
+      fail($sformatf("unexpected %s ID %0h addr %0h len %0d", channel, seen.id, seen.addr, seen.len
+           ));
+      return;
+    end
+    want = expect_queue.pop_front();
+    if ({seen.id, seen.addr, seen.len, seen.size, seen.burst, seen.lock, seen.cache, seen.prot,
+         seen.qos, seen.region} !== {want.id, want.addr, want.len, want.size, want.burst,
+                                     want.lock, want.cache, want.prot, want.qos, want.region}) begin
+      fail($sformatf(
+           "%s: expected ID %0h addr %0h len %0d size %0d burst %0d attr %h, seen ID %0h addr %0h len %0d size %0d burst %0d attr %h",
+           channel,
+           want.id,
+           want.addr,
+           want.len,
+           want.size,
+           want.burst,
+           {
+             want.lock, want.cache, want.prot, want.qos, want.region
+           },
+           seen.id,
+           seen.addr,
+           seen.len,
+           seen.size,
+           seen.burst,
+           {
+             seen.lock, seen.cache, seen.prot, seen.qos, seen.region
+           }
+           ));
+    end
+  endfunction
+
+  function automatic void check_done();
+    if (ar_expect.size() != 0) fail($sformatf("%0d expected AR never arrived", ar_expect.size()));
+    if (aw_expect.size() != 0) fail($sformatf("%0d expected AW never arrived", aw_expect.size()));
+    if (reads.size() != 0 || writes.size() != 0 || b_list.size() != 0 || w_fifo.size() != 0) begin
+      fail($sformatf(
+           "left over: %0d reads, %0d writes, %0d B, %0d W beats",
+           reads.size(),
+           writes.size(),
+           b_list.size(),
+           w_fifo.size()
+           ));
+    end
+  endfunction
+
+  // AWREADY may wait for the first W beat of its own burst. It looks at registered counts,
+  // so it never changes while the edge that updates them is being evaluated.
+  assign awready = aw_rand && (!aw_wait_w || w_count_q > aw_beats_q ||
+                               (wvalid && w_count_q == aw_beats_q));
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      aw_rand <= 1'b0;
+      wready  <= 1'b0;
+      arready <= 1'b0;
+      rvalid  <= 1'b0;
+      bvalid  <= 1'b0;
+      reads.delete();
+      writes.delete();
+      w_fifo.delete();
+      b_list.delete();
+      r_serial = -1;
+      w_count  = 0;
+      aw_beats = 0;
+      w_count_q  <= 0;
+      aw_beats_q <= 0;
+    end else begin
+      // Accept requests
+      if (arvalid && arready) begin
+        req_t req;
+        req = '{
+            0,
+            0,
+            arid,
+            araddr,
+            arlen,
+            arsize,
+            arburst,
+            arlock,
+            arcache,
+            arprot,
+            arqos,
+            arregion
+        };
+        check_request("AR", req, ar_expect);
+        reads.push_back('{req, 0, cycle + longint'($urandom_range(latency_max, latency_min)), serial
+                        });
+        serial++;
+        ar_count++;
+      end
+      if (awvalid && awready) begin
+        req_t req;
+        req = '{
+            0,
+            0,
+            awid,
+            awaddr,
+            awlen,
+            awsize,
+            awburst,
+            awlock,
+            awcache,
+            awprot,
+            awqos,
+            awregion
+        };
+        check_request("AW", req, aw_expect);
+        writes.push_back('{req, 0, 0, serial});
+        serial++;
+        aw_count++;
+        aw_beats += longint'(awlen) + 1;
+      end
+      if (wvalid && wready) begin
+        w_fifo.push_back('{wdata, wstrb, wlast});
+        w_count++;
+      end
+      aw_rand <= $urandom_range(99) < aw_ready_pct;
+      wready <= $urandom_range(99) < w_ready_pct;
+      arready <= $urandom_range(99) < ar_ready_pct;
+      w_count_q <= w_count;
+      aw_beats_q <= aw_beats;
+
+      // Write beats into memory in AW order
+      while (writes.size() != 0 && w_fifo.size() != 0) begin
+        wbeat_t beat;
+        logic [47:0] address;
+        beat = w_fifo.pop_front();
+        address = beat_addr(
+          writes[0].req.addr,
+          writes[0].req.len,
+          writes[0].req.size,
+          writes[0].req.burst,
+          writes[0].beat
+        );
+        write_line(address[47:7], beat.data, beat.strb);
+        if (beat.last !== (writes[0].beat == int'(writes[0].req.len))) begin
+          fail($sformatf(
+               "write ID %0h addr %0h beat %0d of %0d: WLAST %0b",
+               writes[0].req.id,
+               writes[0].req.addr,
+               writes[0].beat,
+               writes[0].req.len + 1,
+               beat.last
+               ));
+        end
+        writes[0].beat++;
+        if (writes[0].beat > int'(writes[0].req.len)) begin
+          b_list.push_back('{writes[0].req.id, region_resp(writes[0].req.addr),
+                           cycle + longint'($urandom_range(latency_max, latency_min))});
+          void'(writes.pop_front());
+        end
+      end
+
+      // Read data
+      if (rvalid && rready) begin
+        foreach (reads[i]) begin
+          if (reads[i].serial == r_serial) begin
+            reads[i].beat++;
+            if (reads[i].beat > int'(reads[i].req.len)) reads.delete(i);
+            break;
+          end
+        end
+      end
+      if (!rvalid || rready) begin
+        automatic int pick;
+        automatic int candidates[$];
+        automatic bit [255:0] seen_id;
+        pick = -1;
+        seen_id = '0;
+        foreach (reads[i]) begin
+          if (!seen_id[reads[i].req.id] && reads[i].ready_at <= cycle) candidates.push_back(i);
+          seen_id[reads[i].req.id] = 1'b1;
+          if (!interleave) break;
+        end
+        // Without interleaving a started burst finishes first
+        if (candidates.size() != 0 && $urandom_range(99) >= r_gap_pct) begin
+          pick = candidates[$urandom_range(candidates.size()-1)];
+        end
+        if (pick >= 0) begin
+          logic [47:0] address;
+          address = beat_addr(
+            reads[pick].req.addr,
+            reads[pick].req.len,
+            reads[pick].req.size,
+            reads[pick].req.burst,
+            reads[pick].beat
+          );
+          rvalid <= 1'b1;
+          rid <= reads[pick].req.id;
+          rdata <= read_line(address[47:7]);
+          rresp <= region_resp(reads[pick].req.addr);
+          rlast <= reads[pick].beat == int'(reads[pick].req.len);
+          r_serial = reads[pick].serial;
+        end else begin
+          rvalid <= 1'b0;
+          r_serial = -1;
+        end
+      end
+
+      // Write response
+      if (bvalid && bready) void'(b_list.pop_front());
+      if (!bvalid || bready) begin
+        automatic int pick;
+        automatic int candidates[$];
+        automatic bit [255:0] seen_id;
+        pick = -1;
+        seen_id = '0;
+        foreach (b_list[i]) begin
+          if (!seen_id[b_list[i].id] && b_list[i].ready_at <= cycle) candidates.push_back(i);
+          seen_id[b_list[i].id] = 1'b1;
+          if (!b_reorder) break;
+        end
+        if (candidates.size() != 0 && $urandom_range(99) >= b_gap_pct) begin
+          pick = candidates[$urandom_range(candidates.size()-1)];
+        end
+        if (pick >= 0) begin
+          bresp_t chosen;
+          chosen = b_list[pick];
+          b_list.delete(pick);
+          b_list.push_front(chosen);
+          bvalid <= 1'b1;
+          bid <= chosen.id;
+          bresp <= chosen.resp;
+        end else begin
+          bvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule

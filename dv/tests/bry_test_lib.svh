@@ -1,0 +1,210 @@
+// Test library
+
+// Run settings
+string test_name = "";
+string case_dir = "";
+int seed = 1;
+int flit_err = 0;
+int byte_err = 0;
+longint timeout = 0;
+longint cycle = 0;
+int test_errors = 0;
+string fail_reason = "";
+int counts[string];
+int dump_flits = 0;
+
+always @(posedge clk) cycle <= cycle + 1;
+
+// Watchdog
+always @(posedge clk) begin
+  if (timeout != 0 && cycle == timeout) begin
+    $display("FAIL %s: watchdog at cycle %0d", test_name, cycle);
+    $finish;
+  end
+end
+
+function automatic void fail_test(string reason);
+  test_errors++;
+  if (fail_reason == "") fail_reason = reason;
+  $display("ERROR %0d %s: %s", cycle, test_name, reason);
+endfunction
+
+function automatic int bfm_errors();
+  return u_a_mgr.errors + u_b_mgr.errors + u_a_mem.errors + u_b_mem.errors + u_a_apb.errors +
+        u_b_apb.errors + u_a.u_s_axi_sva.errors + u_a.u_m_axi_sva.errors +
+        u_b.u_s_axi_sva.errors + u_b.u_m_axi_sva.errors;
+endfunction
+
+task automatic finish_test();
+  int errors;
+  errors = bfm_errors();
+  u_ab.close_dump();
+  u_ba.close_dump();
+  if (test_errors == 0 && errors == 0) begin
+    $display("PASS %s", test_name);
+  end else if (fail_reason != "") begin
+    $display("FAIL %s: %s (%0d more BFM errors)", test_name, fail_reason, errors);
+  end else begin
+    $display("FAIL %s: %0d BFM errors, first one above", test_name, errors);
+  end
+  $finish;
+endtask
+
+// Hold both resets, then release them together
+task automatic reset_both();
+  rst_n_a <= 1'b0;
+  rst_n_b <= 1'b0;
+  repeat (8) @(posedge clk);
+  rst_n_a <= 1'b1;
+  rst_n_b <= 1'b1;
+  @(posedge clk);
+  $display("%0d: reset released", cycle);
+endtask
+
+// Enable both links and wait for LINK_UP
+task automatic link_up_both();
+  fork
+    begin
+      u_a_apb.apb_write(CTRL, TRAIN_EN);
+      u_a_apb.apb_poll(STATUS, LINK_UP);
+    end
+    begin
+      u_b_apb.apb_write(CTRL, TRAIN_EN);
+      u_b_apb.apb_poll(STATUS, LINK_UP);
+    end
+  join
+  if (!u_a_apb.poll_ok) fail_test("A never reached LINK_UP");
+  if (!u_b_apb.poll_ok) fail_test("B never reached LINK_UP");
+  $display("%0d: link up on both instances", cycle);
+endtask
+
+task automatic read_counts();
+  int fd;
+  string key;
+  int value;
+  fd = $fopen({case_dir, "/counts.txt"}, "r");
+  if (fd == 0) begin
+    fail_test({"cannot open ", case_dir, "/counts.txt"});
+    return;
+  end
+  while ($fscanf(fd, "%s %d", key, value) == 2) counts[key] = value;
+  $fclose(fd);
+endtask
+
+// Stimulus and expectations from the model's case folder
+task automatic load_case();
+  read_counts();
+  u_a_mgr.load({case_dir, "/stim_a.txt"}, {case_dir, "/exp_a.txt"});
+  u_b_mgr.load({case_dir, "/stim_b.txt"}, {case_dir, "/exp_b.txt"});
+  u_a_mem.load_expect({case_dir, "/far_a.txt"});
+  u_b_mem.load_expect({case_dir, "/far_b.txt"});
+endtask
+
+task automatic start_traffic();
+  u_a_mgr.enable = 1;
+  u_b_mgr.enable = 1;
+endtask
+
+task automatic report_progress();
+  $display("%0d: A reads %0d/%0d writes %0d/%0d | B reads %0d/%0d writes %0d/%0d", cycle,
+           u_a_mgr.reads_done, u_a_mgr.reads_total, u_a_mgr.writes_done, u_a_mgr.writes_total,
+           u_b_mgr.reads_done, u_b_mgr.reads_total, u_b_mgr.writes_done, u_b_mgr.writes_total);
+endtask
+
+// Wait until every transaction has completed
+task automatic wait_traffic(longint limit);
+  longint start;
+  start = cycle;
+  while (!(u_a_mgr.all_done() && u_b_mgr.all_done())) begin
+    @(posedge clk);
+    if ((cycle - start) % 5000 == 0) report_progress();
+    if (cycle - start > limit) begin
+      report_progress();
+      fail_test($sformatf("traffic incomplete after %0d cycles", limit));
+      return;
+    end
+  end
+  report_progress();
+endtask
+
+// Read a register and compare it
+task automatic expect_reg(string side, logic [11:0] addr, logic [31:0] expected, string what);
+  logic [31:0] data;
+  if (side == "a") u_a_apb.apb_read(addr, data);
+  else u_b_apb.apb_read(addr, data);
+  if (data !== expected) begin
+    fail_test($sformatf("%s %s: expected %0h, seen %0h", side, what, expected, data));
+  end
+endtask
+
+// Responses, far requests, final memory and counters
+task automatic check_traffic();
+  int lines_a;
+  int lines_b;
+  u_a_mgr.check_done();
+  u_b_mgr.check_done();
+  repeat (50) @(posedge clk);
+  u_a_mem.check_done();
+  u_b_mem.check_done();
+  u_a_mem.check_image({case_dir, "/mem_a.txt"}, lines_a);
+  u_b_mem.check_image({case_dir, "/mem_b.txt"}, lines_b);
+  $display("%0d: checked %0d memory lines at A and %0d at B", cycle, lines_a, lines_b);
+  expect_reg("a", CNT_ILLEGAL_BURST, counts["illegal_a"], "CNT_ILLEGAL_BURST");
+  expect_reg("b", CNT_ILLEGAL_BURST, counts["illegal_b"], "CNT_ILLEGAL_BURST");
+  u_ab.report();
+  u_ba.report();
+  if (flit_err != 0 || byte_err != 0) begin
+    logic [31:0] bad;
+    logic [31:0] corrected;
+    u_b_apb.apb_read(CNT_BAD_FLIT, bad);
+    u_b_apb.apb_read(CNT_CORRECTED, corrected);
+    $display("%0d: B counted %0d bad flits and %0d corrected bytes", cycle, bad, corrected);
+    u_a_apb.apb_read(CNT_BAD_FLIT, bad);
+    u_a_apb.apb_read(CNT_CORRECTED, corrected);
+    $display("%0d: A counted %0d bad flits and %0d corrected bytes", cycle, bad, corrected);
+  end
+  if (flit_err == 0 && byte_err == 0) begin
+    expect_reg("a", ERR_CNT, counts["illegal_a"], "ERR_CNT");
+    expect_reg("b", ERR_CNT, counts["illegal_b"], "ERR_CNT");
+    expect_reg("a", CNT_BAD_FLIT, 0, "CNT_BAD_FLIT");
+    expect_reg("b", CNT_BAD_FLIT, 0, "CNT_BAD_FLIT");
+  end
+endtask
+
+// Settings for traffic with random backpressure
+task automatic random_backpressure();
+  u_a_mgr.rready_pct = 60 + $urandom_range(30);
+  u_b_mgr.rready_pct = 60 + $urandom_range(30);
+  u_a_mgr.bready_pct = 50 + $urandom_range(40);
+  u_b_mgr.bready_pct = 50 + $urandom_range(40);
+  u_a_mgr.ar_gap_pct = $urandom_range(30);
+  u_b_mgr.ar_gap_pct = $urandom_range(30);
+  u_a_mgr.aw_gap_pct = $urandom_range(30);
+  u_b_mgr.aw_gap_pct = $urandom_range(30);
+  u_a_mgr.w_gap_pct = $urandom_range(30);
+  u_b_mgr.w_gap_pct = $urandom_range(30);
+  u_a_mem.aw_ready_pct = 50 + $urandom_range(40);
+  u_b_mem.aw_ready_pct = 50 + $urandom_range(40);
+  u_a_mem.w_ready_pct = 50 + $urandom_range(40);
+  u_b_mem.w_ready_pct = 50 + $urandom_range(40);
+  u_a_mem.ar_ready_pct = 50 + $urandom_range(40);
+  u_b_mem.ar_ready_pct = 50 + $urandom_range(40);
+  u_a_mem.r_gap_pct = $urandom_range(30);
+  u_b_mem.r_gap_pct = $urandom_range(30);
+  u_a_mem.b_gap_pct = $urandom_range(30);
+  u_b_mem.b_gap_pct = $urandom_range(30);
+  u_a_mem.latency_min = 0;
+  u_b_mem.latency_min = 0;
+  u_a_mem.latency_max = 40;
+  u_b_mem.latency_max = 40;
+endtask
+
+// Reset, link up, run the model's traffic and check it
+task automatic run_traffic(longint limit);
+  reset_both();
+  load_case();
+  link_up_both();
+  start_traffic();
+  wait_traffic(limit);
+  check_traffic();
+endtask
