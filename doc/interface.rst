@@ -375,8 +375,9 @@ held flit. That is 256 at the default sizes, half of the space that the
 receiver treats as "ahead".
 
 The receiver keeps a release point, the next sequence number it will release.
-A flit counts as released once its row 1 has left on the released-row
-interface. For a DATA flit with sequence s, let d = (s - release point) modulo
+The release point moves past a flit when its release starts, at most 3
+cycles before its row 1 leaves on the released-row interface.
+``ReorderDepth`` must be a power of two no larger than 2^(SeqW-2). For a DATA flit with sequence s, let d = (s - release point) modulo
 2^SeqW:
 
 * d at or above 2^(SeqW-1) is a duplicate and is dropped;
@@ -412,6 +413,11 @@ current ack, NAK and credit fields with their original sequence number.
 The sender counts a protocol error for an ack or NAK beyond the last sequence
 number sent, and for a NAK outside the window or for a sequence it does not
 hold.
+
+The transmitted receive state can trail the released rows by up to two
+cycles, so a header may still NAK a flit that has just been released. The
+sender holds that flit until it is acknowledged, so the cost is at most one
+duplicate resend, which the receiver drops.
 
 A received header reaches the replay unit, the packer and the link state
 machine at most 4 cycles after its row 0 leaves ``bry_protect``. The

@@ -37,6 +37,9 @@ rtl/bry_rs_locate.sv
 rtl/bry_protect_tx.sv
 rtl/bry_protect_rx.sv
 rtl/bry_protect.sv
+rtl/bry_replay_scan.sv
+rtl/bry_replay.sv
+rtl/bry_reorder.sv
 rtl/bry_unpack.sv
 rtl/bry_lsm_counter.sv
 rtl/bry_lsm_regs.sv

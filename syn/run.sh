@@ -24,14 +24,16 @@ echo "synth: running yosys through the flow"
 results=$(find "$work/results" -type d -path '*bry_top/bry' | head -n 1)
 reports=$(find "$work/reports" -type d -path '*bry_top/bry' | head -n 1)
 netlist="$results/1_synth.v"
+[ -s "$netlist" ] || netlist="$results/1_2_yosys.v"
 stat="$reports/synth_stat.txt"
 for f in "$netlist" "$stat"; do
   [ -s "$f" ] || { echo "synth: missing $f"; exit 1; }
 done
 
 echo "synth: timing the netlist at the slow corner"
-libs=$("${flow[@]}" --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES = //p')
+libs=$("${flow[@]}" --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES[:=] *//p')
+[ -n "$libs" ] || { echo "synth: no slow-corner libraries from the flow"; exit 1; }
 STA_LIBS="$libs" STA_NETLIST="$netlist" STA_SDC="$PWD/syn/bry_top.sdc" \
-  openroad -no_init -exit syn/sta.tcl > "$work/sta.log" 2>&1 || { tail -20 "$work/sta.log"; exit 1; }
+  sta -no_init -exit syn/sta.tcl > "$work/sta.log" 2>&1 || { tail -20 "$work/sta.log"; exit 1; }
 
 python3 syn/summary.py "$stat" "$work/sta.log"

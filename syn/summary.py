@@ -20,8 +20,6 @@ def main():
     if not cells or not area:
         fail(f"cell count or area missing in {stat_path}")
     macros = {}
-    for name, count in re.findall(r"^\s*(?:\d+\s+[\d.E+-]+\s+)?(fake\w+)\s+(\d+)?", stat, re.M):
-        macros[name] = macros.get(name, 0) + int(count or 0)
     for count, name in re.findall(r"^\s*(\d+)\s+[\d.E+-]+\s+(fake\w+)\s*$", stat, re.M):
         macros[name] = int(count)
 

@@ -91,8 +91,10 @@ def main():
 
     table = pathlib.Path(args.table)
     existing = []
+    banner = "# Deliberate test bugs. dv/mutants/run.sh applies each row to a copy of rtl/, never to the product.\n"
     if table.exists():
-        existing = list(csv.reader(table.open(), delimiter="\t"))[1:]
+        lines = [line for line in table.read_text().splitlines() if not line.startswith("#")]
+        existing = list(csv.reader(lines, delimiter="\t"))[1:]
     taken = {(row[2], row[3]) for row in existing}
     rows = existing
     next_id = len(existing) + 1
@@ -112,6 +114,7 @@ def main():
         next_id += 1
 
     with table.open("w", newline="") as handle:
+        handle.write(banner)
         writer = csv.writer(handle, delimiter="\t", lineterminator="\n")
         writer.writerow(["id", "unit", "file", "line", "kind", "old", "new", "test"])
         writer.writerows(rows)

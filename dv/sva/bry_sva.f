@@ -4,3 +4,5 @@ dv/sva/bry_pack_sva.sv
 dv/sva/bry_protect_sva.sv
 dv/sva/bry_unpack_sva.sv
 dv/sva/bry_lsm_sva.sv
+dv/sva/bry_replay_sva.sv
+dv/sva/bry_reorder_sva.sv

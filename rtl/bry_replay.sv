@@ -1,0 +1,608 @@
+// Sequencing and replay
+
+module bry_replay #(
+    parameter int unsigned SeqW = 10,
+    parameter int unsigned ReplayDepth = 128
+) (
+    input logic               clk,
+    input logic               rst_n,
+          bry_payload_if.dst  payload,
+          bry_flit_if.src     tx,
+          bry_peer_if.dst     peer,
+          bry_rxstate_if.dst  rxstate,
+          bry_credit_if.dst   credit,
+          bry_link_if.dst     link,
+          bry_event_if.replay evt
+);
+
+  import bry_pkg::RowW;
+  import bry_pkg::SlotW;
+  import bry_pkg::RowSeqLsb;
+  import bry_pkg::LinkRun;
+  import bry_pkg::FlitData;
+  import bry_pkg::FlitNull;
+  import bry_pkg::NakSingle;
+  import bry_pkg::credit_ch_e;
+  import bry_pkg::ChR;
+  import bry_pkg::ChW;
+  import bry_pkg::ChAw;
+  import bry_pkg::ChAr;
+  import bry_pkg::ChB;
+
+  localparam int unsigned HdrSeqW = bry_pkg::SeqW;
+  localparam int unsigned SpaceWindow = 1 << (SeqW - 2);
+  localparam int unsigned Window = (2 * ReplayDepth < SpaceWindow) ? 2 * ReplayDepth : SpaceWindow;
+  localparam int unsigned MapW = $clog2(Window);
+  localparam int unsigned EntryW = $clog2(ReplayDepth);
+  localparam int unsigned RamAW = EntryW + 1;
+  localparam int unsigned HoldW = 12;
+  localparam int unsigned TimeoutW = 16;
+  localparam logic [EntryW:0] AllEntries = (EntryW + 1)'(ReplayDepth);
+
+  typedef logic [SeqW-1:0] seq_t;
+  typedef logic [EntryW-1:0] entry_t;
+  typedef logic [MapW-1:0] idx_t;
+
+  if ((ReplayDepth & (ReplayDepth - 1)) != 0 || ReplayDepth < 2) begin : g_depth_check
+    $error("ReplayDepth must be a power of two");
+  end
+  if (SeqW < 4 || SeqW > HdrSeqW) begin : g_seq_check
+    $error("SeqW must lie between 4 and 10");
+  end
+
+  // Flit slot state
+  logic phase;
+  logic slot_resend;
+  logic slot_new;
+  seq_t slot_seq;
+  entry_t slot_entry;
+  logic bypass;
+  credit_ch_e credit_ch;
+
+  // Sequencing and the free walker
+  seq_t next_seq;
+  seq_t base;
+  seq_t cum;
+  logic sack_on;
+  seq_t sack_pos;
+  seq_t sack_end;
+
+  // Sequence map, indexed by sequence modulo the window
+  logic [Window-1:0] map_valid;
+  logic [Window-1:0][EntryW-1:0] map_entry;
+
+  // Free list, with entries never used since the clear handed out first
+  logic [EntryW:0] fresh;
+  logic [ReplayDepth-1:0][EntryW-1:0] free_mem;
+  entry_t free_rd;
+  entry_t free_wr;
+  logic [EntryW:0] free_cnt;
+
+  // Write-holding register for row 1
+  logic hold_valid;
+  entry_t hold_entry;
+  logic [RowW-1:0] hold_data;
+
+  // Resend state
+  logic resend_on;
+  seq_t resend_pos;
+  seq_t resend_end;
+  logic nak_new;
+  entry_t nak_entry;
+  logic nak_hold_on;
+  seq_t nak_hold_seq;
+  logic [HoldW-1:0] nak_hold_cnt;
+  logic full_hold_on;
+  logic [HoldW-1:0] full_hold_cnt;
+  logic [TimeoutW-1:0] timeout_cnt;
+  logic retrain_req;
+
+  // Scan results from the row 0 cycle
+  logic full_go_q;
+  logic full_retrain_q;
+  seq_t scan_start_q;
+  logic scan_found1_q;
+  logic scan_found2_q;
+  idx_t scan_first_q;
+  idx_t scan_second_q;
+
+  // Replay SRAM port
+  logic ram_rd_req;
+  logic ram_wr_req;
+  logic [RamAW-1:0] ram_addr;
+  logic [RowW-1:0] ram_wr_data;
+  logic [RowW-1:0] ram_rd_data;
+
+  // Window and free-entry tests
+  seq_t held_span;
+  logic window_open;
+  logic free_any;
+  entry_t new_entry;
+
+  assign held_span   = next_seq - base;
+  assign window_open = {1'b0, held_span} < (SeqW + 1)'(Window);
+  assign free_any    = (fresh != AllEntries) || (free_cnt != '0);
+  assign new_entry   = (fresh != AllEntries) ? fresh[EntryW-1:0] : free_mem[free_rd];
+
+  function automatic logic in_window(input seq_t s, input seq_t oldest, input seq_t span);
+    return (s - oldest) < span;
+  endfunction
+
+  // Walk the map one sequence a cycle, cumulative target first, then the SACK run
+  logic walk_cum;
+  logic walk_sack;
+  idx_t free_idx;
+  logic free_en;
+  entry_t free_entry;
+  logic [Window-1:0] valid_after_free;
+
+  assign walk_cum = base != cum;
+  assign walk_sack = !walk_cum && sack_on;
+  assign free_idx = walk_cum ? base[MapW-1:0] : sack_pos[MapW-1:0];
+  assign free_en = (walk_cum || (walk_sack && in_window(
+      sack_pos, base, held_span
+  ))) && map_valid[free_idx];
+  assign free_entry = map_entry[free_idx];
+
+  always_comb begin
+    valid_after_free = map_valid;
+    if (free_en) valid_after_free[free_idx] = 1'b0;
+  end
+
+  // Check peer headers
+  logic hdr_use;
+  seq_t peer_ack;
+  seq_t peer_nak_seq;
+  logic peer_nak;
+  logic peer_single;
+  seq_t ack_next;
+  seq_t ack_dist;
+  seq_t nak_dist;
+  seq_t run_len;
+  logic nak_held;
+  logic hdr_ok;
+  logic hdr_err;
+  seq_t target;
+  logic cum_adv;
+  logic sack_set;
+  logic nak_want;
+  logic resend_busy;
+  logic nak_act;
+
+  assign hdr_use = peer.valid && (peer.hdr.link_state == LinkRun) && (link.state == LinkRun) &&
+      (peer.hdr.credit_ch <= ChB);
+  assign peer_ack = peer.hdr.ack[SeqW-1:0];
+  assign peer_nak_seq = peer.hdr.nak_seq[SeqW-1:0];
+  assign peer_nak = peer.hdr.nak_valid;
+  assign peer_single = peer.hdr.nak_mode == NakSingle;
+  assign ack_next = peer_ack + 1'b1;
+  assign ack_dist = ack_next - base;
+  assign nak_dist = peer_nak_seq - base;
+  assign run_len = peer_ack - peer_nak_seq;
+  assign nak_held = map_valid[peer_nak_seq[MapW-1:0]] &&
+      !(free_en && (free_idx == peer_nak_seq[MapW-1:0]));
+
+  always_comb begin
+    if (peer_nak) begin
+      hdr_ok = (nak_dist < held_span) && nak_held &&
+          (({1'b0, nak_dist} + {1'b0, run_len}) < {1'b0, held_span});
+      target = peer_nak_seq;
+      cum_adv = nak_dist > (cum - base);
+    end else begin
+      hdr_ok  = ack_dist <= held_span;
+      target  = ack_next;
+      cum_adv = ack_dist > (cum - base);
+    end
+  end
+
+  assign hdr_err = hdr_use && !hdr_ok;
+  assign sack_set = hdr_use && hdr_ok && peer_nak && peer_single && (run_len != '0);
+  assign nak_want = hdr_use && hdr_ok && peer_nak && !(nak_hold_on && (nak_hold_seq == peer_nak_seq));
+  assign nak_act = nak_want && !resend_busy;
+
+  // Apply the timer settings, zero acting as one
+  logic [HoldW-1:0] holdoff_limit;
+  logic [TimeoutW-1:0] timeout_limit;
+  logic timeout_hit;
+
+  assign holdoff_limit = (link.nak_holdoff == '0) ? HoldW'(1) : link.nak_holdoff;
+  assign timeout_limit = (link.replay_timeout == '0) ? TimeoutW'(1) : link.replay_timeout;
+  assign timeout_hit   = timeout_cnt >= timeout_limit;
+
+  // Scan the resend range in the row 0 cycle. The scan sees the map after this cycle's free, and
+  // it keeps a second candidate because the walker can free the first in the row 1 cycle.
+  logic full_go;
+  seq_t resend_start;
+  logic resend_range_ok;
+  seq_t scan_start;
+  seq_t scan_len;
+  logic scan_ok;
+  logic scan_found1;
+  logic scan_found2;
+  idx_t scan_first;
+  idx_t scan_second;
+
+  assign full_go = !phase && link.data_ok && !full_hold_on &&
+      (retrain_req || (timeout_hit && !resend_on));
+  assign resend_start = in_window(resend_pos, base, held_span) ? resend_pos : base;
+  assign resend_range_ok = in_window(
+      resend_end, base, held_span
+  ) && ((resend_start - base) <= (resend_end - base));
+  assign scan_start = full_go ? base : resend_start;
+  assign scan_len = full_go ? held_span - 1'b1 : resend_end - resend_start;
+  assign scan_ok = full_go || (resend_on && resend_range_ok);
+
+  bry_replay_scan #(
+      .Depth(Window)
+  ) u_scan (
+      .valid       (valid_after_free),
+      .start       (scan_start[MapW-1:0]),
+      .found_first (scan_found1),
+      .first       (scan_first),
+      .found_second(scan_found2),
+      .second      (scan_second)
+  );
+
+  always_ff @(posedge clk) begin
+    full_go_q      <= full_go;
+    full_retrain_q <= retrain_req;
+    scan_start_q   <= scan_start;
+    scan_found1_q  <= scan_ok && scan_found1 && (SeqW'(scan_first) <= scan_len);
+    scan_found2_q  <= scan_ok && scan_found2 && (SeqW'(scan_second) <= scan_len);
+    scan_first_q   <= scan_first;
+    scan_second_q  <= scan_second;
+  end
+
+  // Choose a resend for the next slot in the row 1 cycle
+  seq_t   first_seq;
+  seq_t   second_seq;
+  logic   first_freed;
+  logic   nak_freed;
+  logic   fire_full;
+  logic   use_nak;
+  logic   try_resend;
+  logic   pick_second;
+  logic   scan_hit;
+  logic   cand_found;
+  seq_t   cand_seq;
+  entry_t cand_entry;
+  seq_t   end_seq;
+  logic   take_resend;
+  logic   resend_on_after;
+
+  assign first_seq = scan_start_q + SeqW'(scan_first_q);
+  assign second_seq = scan_start_q + SeqW'(scan_second_q);
+  assign first_freed = free_en && (free_idx == first_seq[MapW-1:0]);
+  assign nak_freed = free_en && (free_idx == resend_pos[MapW-1:0]);
+  assign fire_full = phase && full_go_q && link.data_ok && (held_span != '0) &&
+      (full_retrain_q || !resend_on) && !link.clear;
+  assign use_nak = !fire_full && nak_new;
+  assign try_resend = phase && link.data_ok && (fire_full || resend_on);
+  assign pick_second = scan_found1_q && first_freed;
+  assign end_seq = fire_full ? next_seq - 1'b1 : resend_end;
+  assign scan_hit = scan_found1_q && (!first_freed || scan_found2_q);
+
+  // The flit sent in this slot was not in the scan, so a full resend that finds nothing older
+  // takes it as its first flit, with row 1 from the write-holding register
+  always_comb begin
+    if (use_nak) begin
+      cand_found = !nak_freed;
+      cand_seq   = resend_pos;
+      cand_entry = nak_entry;
+    end else if (scan_hit) begin
+      cand_found = 1'b1;
+      cand_seq   = pick_second ? second_seq : first_seq;
+      cand_entry = pick_second ? map_entry[second_seq[MapW-1:0]] : map_entry[first_seq[MapW-1:0]];
+    end else begin
+      cand_found = fire_full && slot_new;
+      cand_seq   = slot_seq;
+      cand_entry = slot_entry;
+    end
+  end
+
+  assign take_resend = try_resend && cand_found && !link.clear;
+  assign resend_on_after = try_resend ? (cand_found && (cand_seq != end_seq)) : resend_on;
+  assign resend_busy = phase ? resend_on_after : (resend_on || (full_go && retrain_req));
+
+  // Choose a new flit or NULL in the row 0 cycle. The packer shows its next row 0 only after row 1
+  // is taken, so a new flit cannot be chosen a cycle earlier as a resend is.
+  logic new_ok;
+  logic new_go;
+  logic row0_resend;
+
+  assign new_ok = !phase && !slot_resend && link.data_ok && free_any && window_open && !link.clear;
+  assign new_go = new_ok && payload.valid && !payload.row;
+  assign row0_resend = !phase && slot_resend && !link.clear;
+  assign payload.ready = phase ? slot_new : new_ok;
+
+  // Advance the slot phase and the credit channel
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase <= 1'b0;
+      credit_ch <= ChR;
+    end else begin
+      phase <= !phase;
+      if (phase) begin
+        unique case (credit_ch)
+          ChR: credit_ch <= ChW;
+          ChW: credit_ch <= ChAw;
+          ChAw: credit_ch <= ChAr;
+          ChAr: credit_ch <= ChB;
+          default: credit_ch <= ChR;
+        endcase
+      end
+    end
+  end
+
+  // Register the slot choice
+  always_ff @(posedge clk) begin
+    if (!rst_n || link.clear) begin
+      slot_resend <= 1'b0;
+      slot_new <= 1'b0;
+      bypass <= 1'b0;
+    end else if (phase) begin
+      slot_resend <= take_resend;
+      slot_new <= 1'b0;
+      bypass <= 1'b0;
+    end else begin
+      slot_new <= new_go;
+      bypass   <= slot_resend && hold_valid && (hold_entry == slot_entry);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phase) begin
+      slot_seq   <= cand_seq;
+      slot_entry <= cand_entry;
+    end else if (!slot_resend) begin
+      slot_seq   <= next_seq;
+      slot_entry <= new_entry;
+    end
+  end
+
+  // Update sequence numbers and freeing targets
+  always_ff @(posedge clk) begin
+    if (!rst_n || link.clear) begin
+      next_seq <= '0;
+      base <= '0;
+      cum <= '0;
+      sack_on <= 1'b0;
+    end else begin
+      if (new_go) next_seq <= next_seq + 1'b1;
+      if (walk_cum) base <= base + 1'b1;
+      if (walk_sack) begin
+        if (sack_pos == sack_end) sack_on <= 1'b0;
+      end
+      if (sack_set) sack_on <= 1'b1;
+      if (cum_adv && hdr_use && hdr_ok) cum <= target;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sack_set) begin
+      sack_pos <= peer_nak_seq + 1'b1;
+      sack_end <= peer_ack;
+    end else if (walk_sack) begin
+      sack_pos <= sack_pos + 1'b1;
+    end
+  end
+
+  // Update the sequence map
+  always_ff @(posedge clk) begin
+    if (!rst_n || link.clear) begin
+      map_valid <= '0;
+    end else begin
+      if (free_en) map_valid[free_idx] <= 1'b0;
+      if (new_go) map_valid[next_seq[MapW-1:0]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (new_go) map_entry[next_seq[MapW-1:0]] <= new_entry;
+  end
+
+  // Pop and push the free list
+  logic pop_fresh;
+  logic pop_freed;
+
+  assign pop_fresh = new_go && (fresh != AllEntries);
+  assign pop_freed = new_go && (fresh == AllEntries);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || link.clear) begin
+      fresh <= '0;
+      free_rd <= '0;
+      free_wr <= '0;
+      free_cnt <= '0;
+    end else begin
+      if (pop_fresh) fresh <= fresh + 1'b1;
+      if (pop_freed) free_rd <= free_rd + 1'b1;
+      if (free_en) free_wr <= free_wr + 1'b1;
+      free_cnt <= free_cnt + {{EntryW{1'b0}}, free_en} - {{EntryW{1'b0}}, pop_freed};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (free_en) free_mem[free_wr] <= free_entry;
+  end
+
+  // Track the resend range and the NAK holdoff
+  always_ff @(posedge clk) begin
+    if (!rst_n || link.clear) begin
+      resend_on <= 1'b0;
+      nak_new <= 1'b0;
+      nak_hold_on <= 1'b0;
+      nak_hold_cnt <= '0;
+    end else begin
+      if (try_resend) resend_on <= resend_on_after;
+      if (nak_act) resend_on <= 1'b1;
+      nak_new <= !phase && nak_act;
+      if (nak_act) begin
+        nak_hold_on  <= 1'b1;
+        nak_hold_cnt <= holdoff_limit;
+      end else if (nak_hold_on) begin
+        if (nak_hold_cnt <= HoldW'(1)) nak_hold_on <= 1'b0;
+        nak_hold_cnt <= nak_hold_cnt - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (nak_act) begin
+      resend_pos   <= peer_nak_seq;
+      resend_end   <= peer_single ? peer_nak_seq : peer_ack;
+      nak_hold_seq <= peer_nak_seq;
+    end else if (try_resend) begin
+      if (cand_found) resend_pos <= cand_seq + 1'b1;
+      resend_end <= end_seq;
+    end
+    nak_entry <= map_entry[peer_nak_seq[MapW-1:0]];
+  end
+
+  // Start full resends on replay timeout and retrain, with their own holdoff
+  always_ff @(posedge clk) begin
+    if (!rst_n || link.clear) begin
+      retrain_req   <= 1'b0;
+      full_hold_on  <= 1'b0;
+      full_hold_cnt <= '0;
+      timeout_cnt   <= '0;
+    end else begin
+      if (link.full_resend) begin
+        retrain_req <= 1'b1;
+      end else if (phase ? (full_go_q && full_retrain_q && (fire_full || (held_span == '0))) :
+                   full_hold_on) begin
+        retrain_req <= 1'b0;
+      end
+
+      if (fire_full) begin
+        full_hold_on  <= 1'b1;
+        full_hold_cnt <= holdoff_limit;
+      end else if (full_hold_on) begin
+        if (full_hold_cnt <= HoldW'(1)) full_hold_on <= 1'b0;
+        full_hold_cnt <= full_hold_cnt - 1'b1;
+      end
+
+      if ((hdr_use && hdr_ok && cum_adv) || (held_span == '0) || fire_full) begin
+        timeout_cnt <= '0;
+      end else if (link.data_ok && !timeout_hit) begin
+        timeout_cnt <= timeout_cnt + 1'b1;
+      end
+    end
+  end
+
+  // Share the SRAM port between resend reads, new rows and the write-holding register
+  logic [RowW-1:0] row1_store;
+  logic hold_load;
+  logic hold_drain;
+
+  assign row1_store = {SlotW'(slot_seq), payload.slots[RowSeqLsb-1:0]};
+  assign hold_load  = phase && take_resend && slot_new;
+  assign hold_drain = phase && !take_resend && !slot_new && hold_valid && !link.clear;
+
+  always_comb begin
+    ram_rd_req  = 1'b0;
+    ram_wr_req  = 1'b0;
+    ram_addr    = '0;
+    ram_wr_data = payload.slots;
+    if (!phase) begin
+      if (row0_resend && !(hold_valid && (hold_entry == slot_entry))) begin
+        ram_rd_req = 1'b1;
+        ram_addr   = {slot_entry, 1'b1};
+      end else if (new_go) begin
+        ram_wr_req = 1'b1;
+        ram_addr   = {new_entry, 1'b0};
+      end
+    end else if (take_resend) begin
+      ram_rd_req = 1'b1;
+      ram_addr   = {cand_entry, 1'b0};
+    end else if (slot_new && !link.clear) begin
+      ram_wr_req  = 1'b1;
+      ram_addr    = {slot_entry, 1'b1};
+      ram_wr_data = row1_store;
+    end else if (hold_drain) begin
+      ram_wr_req  = 1'b1;
+      ram_addr    = {hold_entry, 1'b1};
+      ram_wr_data = hold_data;
+    end
+  end
+
+  bry_ram_1rw #(
+      .Depth(2 * ReplayDepth),
+      .Width(RowW)
+  ) u_ram (
+      .clk    (clk),
+      .en     (ram_rd_req || ram_wr_req),
+      .wr     (ram_wr_req),
+      .addr   (ram_addr),
+      .wr_data(ram_wr_data),
+      .rd_data(ram_rd_data)
+  );
+
+  // Hold row 1 of a new flit while a resend read takes the port
+  always_ff @(posedge clk) begin
+    if (!rst_n || link.clear) begin
+      hold_valid <= 1'b0;
+    end else if (hold_load) begin
+      hold_valid <= 1'b1;
+    end else if (hold_drain) begin
+      hold_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold_load) begin
+      hold_entry <= slot_entry;
+      hold_data  <= row1_store;
+    end
+  end
+
+  // Drive the transmit rows. Position 7 of a resent row 1 is cleared because it holds the sequence
+  // number only inside the SRAM.
+  logic [RowSeqLsb-1:0] resend_row1;
+
+  assign resend_row1 = bypass ? hold_data[RowSeqLsb-1:0] : ram_rd_data[RowSeqLsb-1:0];
+
+  always_comb begin
+    tx.valid = 1'b1;
+    tx.row   = phase;
+    tx.slots = '0;
+    if (!phase) begin
+      if (row0_resend) tx.slots = ram_rd_data;
+      else if (new_go) tx.slots = payload.slots;
+    end else if (slot_resend) begin
+      tx.slots = {SlotW'(0), resend_row1};
+    end else if (slot_new) begin
+      tx.slots = payload.slots;
+    end
+  end
+
+  // Build the header
+  always_comb begin
+    tx.hdr            = '0;
+    tx.hdr.flit_type  = (row0_resend || new_go) ? FlitData : FlitNull;
+    tx.hdr.link_state = link.state;
+    tx.hdr.seq        = HdrSeqW'(row0_resend ? slot_seq : next_seq);
+    tx.hdr.ack        = HdrSeqW'(rxstate.ack[SeqW-1:0]);
+    tx.hdr.nak_valid  = rxstate.nak_valid;
+    tx.hdr.nak_mode   = rxstate.nak_mode;
+    tx.hdr.nak_seq    = HdrSeqW'(rxstate.nak_seq[SeqW-1:0]);
+    tx.hdr.credit_ch  = credit_ch;
+    tx.hdr.credit_cnt = credit.freed[credit_ch];
+  end
+
+  // Register the events for the counters
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evt.nak_rx <= 1'b0;
+      evt.resend <= 1'b0;
+      evt.full_resend <= 1'b0;
+      evt.replay_proto_err <= 1'b0;
+    end else begin
+      evt.nak_rx <= nak_act && !link.clear;
+      evt.resend <= take_resend;
+      evt.full_resend <= fire_full;
+      evt.replay_proto_err <= hdr_err && !link.clear;
+    end
+  end
+
+endmodule
