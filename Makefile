@@ -21,7 +21,7 @@ TB_SRC   := $(wildcard dv/tb/*.sv dv/tests/*.svh dv/sva/*.sv)
 
 # Lint flags. UNUSEDPARAM: package constants are shared by every unit, and
 # each unit uses only some of them.
-LINT     := verilator --lint-only -Wall -Wno-UNUSEDPARAM
+LINT     := verilator --lint-only -Wall -Wno-UNUSEDPARAM rtl/bry_lint.vlt
 VFLAGS   := --binary --timing --assert -Wno-fatal -x-initial unique -x-assign unique \
             --build-jobs $(JOBS) -O2 -CFLAGS -O1
 

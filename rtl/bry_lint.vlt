@@ -1,0 +1,9 @@
+`verilator_config
+
+// The received header is forwarded whole. Its seq and flit_type fields are
+// consumed by bry_reorder before forwarding, and no receiver of the copy needs them.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bry_peer_if.sv" -match "*'hdr'*"
+
+// bry_axi_mgr drives WLAST from the AW length, and its bound checker compares
+// the two, so the flag carried with each W beat is not used by the logic.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bry_w_if.sv" -match "*'last'*"
