@@ -22,17 +22,17 @@ The data, address and ID widths are fixed. The parameters below exist so that
 the formal harness can build the link layer at small sizes. Both instances of
 a link must use the same values.
 
-================  =======  =====================================================
-Parameter         Default  Meaning
-================  =======  =====================================================
-``SeqW``          10       Sequence number width (4 to 10). Unused header bits are zero.
-``ReplayDepth``   128      Replay buffer entries (flits)
-``ReorderDepth``  128      Reorder buffer entries (flits)
-``RBufBeats``     512      R receive buffer and R credit pool (beats)
-``WBufBeats``     512      W receive buffer and W credit pool (beats)
-``QueueDepth``    64       AW, AR and B receive queues and their credit pools
-``MaxOutstanding`` 64      Outstanding reads and outstanding writes on ``s_axi``
-================  =======  =====================================================
+==================  =======  =============================================================
+Parameter           Default  Meaning
+==================  =======  =============================================================
+``SeqW``            10       Sequence number width (4 to 10). Unused header bits are zero.
+``ReplayDepth``     128      Replay buffer entries (flits)
+``ReorderDepth``    128      Reorder buffer entries (flits)
+``RBufBeats``       512      R receive buffer and R credit pool (beats)
+``WBufBeats``       512      W receive buffer and W credit pool (beats)
+``QueueDepth``      64       AW, AR and B receive queues and their credit pools
+``MaxOutstanding``  64       Outstanding reads and outstanding writes on ``s_axi``
+==================  =======  =============================================================
 
 Ports
 ~~~~~
@@ -40,53 +40,53 @@ Ports
 The AXI ports carry every AXI4 signal except the user signals. ``s_axi`` is
 a subordinate and ``m_axi`` a manager, with the same signal set.
 
-==========================  =====  =========  ==================================
-Port                        Dir    Width      Description
-==========================  =====  =========  ==================================
-``clk``                     in     1          Clock, 320 MHz
-``rst_n``                   in     1          Synchronous reset, active low
-``s_axi_aw{valid,ready}``   in/out 1          Write address handshake
-``s_axi_awid``              in     8          Write ID
-``s_axi_awaddr``            in     48         Write address
-``s_axi_awlen``             in     8          Beats minus one
-``s_axi_awsize``            in     3          Bytes per beat, log2
-``s_axi_awburst``           in     2          FIXED, INCR, WRAP
-``s_axi_aw{lock,cache}``    in     1, 4       Passed through
-``s_axi_aw{prot,qos}``      in     3, 4       Passed through
-``s_axi_awregion``          in     4          Passed through
-``s_axi_w{valid,ready}``    in/out 1          Write data handshake
-``s_axi_wdata``             in     1024       Write data
-``s_axi_wstrb``             in     128        Byte strobes
-``s_axi_wlast``             in     1          Last beat
-``s_axi_b{valid,ready}``    out/in 1          Write response handshake
-``s_axi_bid``               out    8          Response ID
-``s_axi_bresp``             out    2          Response
-``s_axi_ar*``               in     as AW      Read address, same fields as AW
-``s_axi_r{valid,ready}``    out/in 1          Read data handshake
-``s_axi_rid``               out    8          Read ID
-``s_axi_rdata``             out    1024       Read data
-``s_axi_rresp``             out    2          Read response
-``s_axi_rlast``             out    1          Last beat
-``m_axi_*``                 --     --         Manager, same names and widths, directions reversed
-``apb_paddr``               in     12         Register address
-``apb_psel``                in     1          Select
-``apb_penable``             in     1          Access phase
-``apb_pwrite``              in     1          Write
-``apb_pwdata``              in     32         Write data
-``apb_pstrb``               in     4          Write byte strobes
-``apb_pprot``               in     3          Ignored
-``apb_prdata``              out    32         Read data
-``apb_pready``              out    1          Ready
-``apb_pslverr``             out    1          Error
-``phy_train_req``           out    1          Request PHY training
-``phy_train_done``          in     1          PHY trained and deskewed
-``phy_tx_data``             out    1024       Eight 128-bit lane words, lane l in bits 128l+127:128l
-``phy_tx_valid``            out    1          Lane words valid
-``phy_tx_sos``              out    1          Start of stream, marks the first half of a flit
-``phy_rx_data``             in     1024       Eight deskewed 128-bit lane words
-``phy_rx_valid``            in     1          Lane words valid
-``phy_rx_sos``              in     1          Start of stream seen by the far transmitter
-==========================  =====  =========  ==================================
+=========================  ======  =====  ======================================================
+Port                       Dir     Width  Description
+=========================  ======  =====  ======================================================
+``clk``                    in      1      Clock, 320 MHz
+``rst_n``                  in      1      Synchronous reset, active low
+``s_axi_aw{valid,ready}``  in/out  1      Write address handshake
+``s_axi_awid``             in      8      Write ID
+``s_axi_awaddr``           in      48     Write address
+``s_axi_awlen``            in      8      Beats minus one
+``s_axi_awsize``           in      3      Bytes per beat, log2
+``s_axi_awburst``          in      2      FIXED, INCR, WRAP
+``s_axi_aw{lock,cache}``   in      1, 4   Passed through
+``s_axi_aw{prot,qos}``     in      3, 4   Passed through
+``s_axi_awregion``         in      4      Passed through
+``s_axi_w{valid,ready}``   in/out  1      Write data handshake
+``s_axi_wdata``            in      1024   Write data
+``s_axi_wstrb``            in      128    Byte strobes
+``s_axi_wlast``            in      1      Last beat
+``s_axi_b{valid,ready}``   out/in  1      Write response handshake
+``s_axi_bid``              out     8      Response ID
+``s_axi_bresp``            out     2      Response
+``s_axi_ar*``              in      as AW  Read address, same fields as AW
+``s_axi_r{valid,ready}``   out/in  1      Read data handshake
+``s_axi_rid``              out     8      Read ID
+``s_axi_rdata``            out     1024   Read data
+``s_axi_rresp``            out     2      Read response
+``s_axi_rlast``            out     1      Last beat
+``m_axi_*``                --      --     Manager, same names and widths, directions reversed
+``apb_paddr``              in      12     Register address
+``apb_psel``               in      1      Select
+``apb_penable``            in      1      Access phase
+``apb_pwrite``             in      1      Write
+``apb_pwdata``             in      32     Write data
+``apb_pstrb``              in      4      Write byte strobes
+``apb_pprot``              in      3      Ignored
+``apb_prdata``             out     32     Read data
+``apb_pready``             out     1      Ready
+``apb_pslverr``            out     1      Error
+``phy_train_req``          out     1      Request PHY training
+``phy_train_done``         in      1      PHY trained and deskewed
+``phy_tx_data``            out     1024   Eight 128-bit lane words, lane l in bits 128l+127:128l
+``phy_tx_valid``           out     1      Lane words valid
+``phy_tx_sos``             out     1      Start of stream, marks the first half of a flit
+``phy_rx_data``            in      1024   Eight deskewed 128-bit lane words
+``phy_rx_valid``           in      1      Lane words valid
+``phy_rx_sos``             in      1      Start of stream seen by the far transmitter
+=========================  ======  =====  ======================================================
 
 Reset
 ~~~~~
@@ -106,14 +106,14 @@ Flit format
 A flit is 256 bytes. It is sent as two 128-byte halves on consecutive cycles.
 Byte numbers below are flit byte indices, from 0 to 255.
 
-===========  ==================================================================
-Bytes        Content
-===========  ==================================================================
-0 to 5       Header, 48 bits, byte k holds header bits 8k+7 to 8k
-6 to 245     Slots 0 to 14, 16 bytes each, slot s at byte 6+16s
-246 to 249   CRC-32, least significant byte first
-250 to 255   Reed-Solomon parity
-===========  ==================================================================
+==========  ====================================================
+Bytes       Content
+==========  ====================================================
+0 to 5      Header, 48 bits, byte k holds header bits 8k+7 to 8k
+6 to 245    Slots 0 to 14, 16 bytes each, slot s at byte 6+16s
+246 to 249  CRC-32, least significant byte first
+250 to 255  Reed-Solomon parity
+==========  ====================================================
 
 Within a slot, byte j holds slot bits 8j+7 to 8j. The first wire half carries
 bytes 0 to 127 and the second bytes 128 to 255, so slot 7 (bytes 118 to 133)
@@ -122,19 +122,19 @@ straddles the two halves.
 Header
 ~~~~~~
 
-===========  =====  ============================================================
-Field        Bits   Meaning
-===========  =====  ============================================================
-flit_type    0      0: NULL (unsequenced, header only). 1: DATA (sequenced).
-link_state   2:1    Sender's handshake state. 0: FRESH, 1: SYNC, 2: RUN, 3: reserved.
-seq          12:3   DATA: sequence number. NULL: the sender's next sequence number.
-ack          22:13  See below.
-nak_valid    23     A missing flit is reported.
-nak_mode     24     0: SINGLE, 1: RANGE.
-nak_seq      34:25  Lowest missing sequence number.
-credit_ch    37:35  Channel of credit_cnt. 0: R, 1: W, 2: AW, 3: AR, 4: B. 5 to 7 are reserved.
-credit_cnt   47:38  Cumulative count of freed receive entries of credit_ch, modulo 1,024.
-===========  =====  ============================================================
+==========  =====  ===========================================================================
+Field       Bits   Meaning
+==========  =====  ===========================================================================
+flit_type   0      0: NULL (unsequenced, header only). 1: DATA (sequenced).
+link_state  2:1    Sender's handshake state. 0: FRESH, 1: SYNC, 2: RUN, 3: reserved.
+seq         12:3   DATA: sequence number. NULL: the sender's next sequence number.
+ack         22:13  See below.
+nak_valid   23     A missing flit is reported.
+nak_mode    24     0: SINGLE, 1: RANGE.
+nak_seq     34:25  Lowest missing sequence number.
+credit_ch   37:35  Channel of credit_cnt. 0: R, 1: W, 2: AW, 3: AR, 4: B. 5 to 7 are reserved.
+credit_cnt  47:38  Cumulative count of freed receive entries of credit_ch, modulo 1,024.
+==========  =====  ===========================================================================
 
 The ``ack`` field depends on ``nak_valid`` and ``nak_mode``:
 
@@ -172,13 +172,13 @@ contains every byte whose index is c modulo 3, in index order, so codeword 0
 has 86 bytes and codewords 1 and 2 have 85. The last two bytes of each
 codeword are its parity:
 
-=========  =======  ============  ===========
-Codeword   Length   Data bytes    Parity bytes
-=========  =======  ============  ===========
-0          86       0, 3 .. 249   252, 255
-1          85       1, 4 .. 247   250, 253
-2          85       2, 5 .. 248   251, 254
-=========  =======  ============  ===========
+========  ======  ===========  ============
+Codeword  Length  Data bytes   Parity bytes
+========  ======  ===========  ============
+0         86      0, 3 .. 249  252, 255
+1         85      1, 4 .. 247  250, 253
+2         85      2, 5 .. 248  251, 254
+========  ======  ===========  ============
 
 Each codeword is a shortened systematic Reed-Solomon code over GF(2^8) with
 primitive polynomial 0x11D, generator roots alpha^0 and alpha^1 (alpha = 2,
@@ -222,48 +222,48 @@ staged. It never appears inside a message, and the receiver skips each PAD
 slot on its own. Tags 6 and 7 are reserved. A receiver skips such a slot
 and counts a protocol error, at most one for each row.
 
-========  ===  =================  ==================================================
-Message   Tag  Slots              Content
-========  ===  =================  ==================================================
-PAD       0    1                  Nothing
-AW        1    1                  Write address request
-W         2    1 + sum(8 or 9)    1 to 4 write beats of one burst
-AR        3    1                  Read address request
-R         4    1 + 8k, k = 1..4   k read beats of one burst
-B         5    1                  Write response
-========  ===  =================  ==================================================
+=======  ===  ================  ===============================
+Message  Tag  Slots             Content
+=======  ===  ================  ===============================
+PAD      0    1                 Nothing
+AW       1    1                 Write address request
+W        2    1 + sum(8 or 9)   1 to 4 write beats of one burst
+AR       3    1                 Read address request
+R        4    1 + 8k, k = 1..4  k read beats of one burst
+B        5    1                 Write response
+=======  ===  ================  ===============================
 
 AW and AR slot
 ~~~~~~~~~~~~~~
 
-=====================  =========
-Field                  Bits
-=====================  =========
-tag                    2:0
-id                     10:3
-addr                   58:11
-len                    66:59
-size                   69:67
-burst                  71:70
-lock                   72
-cache                  76:73
-prot                   79:77
-qos                    83:80
-region                 87:84
-zero                   127:88
-=====================  =========
+======  ======
+Field   Bits
+======  ======
+tag     2:0
+id      10:3
+addr    58:11
+len     66:59
+size    69:67
+burst   71:70
+lock    72
+cache   76:73
+prot    79:77
+qos     83:80
+region  87:84
+zero    127:88
+======  ======
 
 B slot
 ~~~~~~
 
-=====  =======
+=====  ======
 Field  Bits
-=====  =======
+=====  ======
 tag    2:0
 id     10:3
 resp   12:11
 zero   127:13
-=====  =======
+=====  ======
 
 R message
 ~~~~~~~~~
@@ -272,16 +272,16 @@ The header slot is followed by k beats of eight data slots each. Slot m of a
 beat holds data bits 128m+127 to 128m. Every beat of one R message belongs to
 the same burst (one ID), and only the last beat of a message can carry RLAST.
 
-=========  =============================================
-Field      Bits
-=========  =============================================
-tag        2:0
-id         10:3
-beats      12:11, k minus one
-resp       20:13, beat j in bits 14+2j to 13+2j
-last       21, the final beat of the message is RLAST
-zero       127:22
-=========  =============================================
+=====  ==========================================
+Field  Bits
+=====  ==========================================
+tag    2:0
+id     10:3
+beats  12:11, k minus one
+resp   20:13, beat j in bits 14+2j to 13+2j
+last   21, the final beat of the message is RLAST
+zero   127:22
+=====  ==========================================
 
 W message
 ~~~~~~~~~
@@ -292,15 +292,15 @@ slot (``wstrb`` in bits 127:0) followed by its eight data slots. Every beat of
 one W message belongs to the same burst, and only the last beat of a message
 can carry WLAST.
 
-=========  =============================================
-Field      Bits
-=========  =============================================
-tag        2:0
-beats      4:3, k minus one
-full       8:5, beat j in bit 5+j has every strobe set
-last       9, the final beat of the message is WLAST
-zero       127:10
-=========  =============================================
+=====  ===========================================
+Field  Bits
+=====  ===========================================
+tag    2:0
+beats  4:3, k minus one
+full   8:5, beat j in bit 5+j has every strobe set
+last   9, the final beat of the message is WLAST
+zero   127:10
+=====  ===========================================
 
 Packing rules
 ~~~~~~~~~~~~~
@@ -330,14 +330,14 @@ Buffer sizes
 Besides the receive buffers, which are the credit pools, each instance stages
 traffic towards the packer. These depths decide when READY falls at a port.
 
-=========================  ==========  =========================================
-Staging                    Depth       Port effect
-=========================  ==========  =========================================
-W, in ``bry_axi_sub``      8 beats     ``s_axi_wready`` falls when full
-AW and AR, ``bry_axi_sub`` 4 each      ``s_axi_awready``, ``s_axi_arready``
-R, in ``bry_axi_mgr``      64 beats    ``m_axi_rready`` falls when full
-B, in ``bry_axi_mgr``      4           ``m_axi_bready`` falls when full
-=========================  ==========  =========================================
+==========================  ========  ====================================
+Staging                     Depth     Port effect
+==========================  ========  ====================================
+W, in ``bry_axi_sub``       8 beats   ``s_axi_wready`` falls when full
+AW and AR, ``bry_axi_sub``  4 each    ``s_axi_awready``, ``s_axi_arready``
+R, in ``bry_axi_mgr``       64 beats  ``m_axi_rready`` falls when full
+B, in ``bry_axi_mgr``       4         ``m_axi_bready`` falls when full
+==========================  ========  ====================================
 
 ``bry_axi_mgr`` drives WLAST from the AW length, so
 a W message whose ``last`` flag disagrees with the AW length is a protocol
@@ -431,13 +431,13 @@ Each instance keeps a handshake state and sends it in every header. DATA flits
 go only in RUN, and the first DATA flit after entering RUN has sequence number
 0.
 
-=====================  ================  ====================  =================
-Local state            Receives FRESH    Receives SYNC         Receives RUN
-=====================  ================  ====================  =================
-FRESH (sends NULL)     to SYNC           to SYNC               flit ignored
-SYNC (sends NULL)      stay              to RUN                to RUN
-RUN (sends DATA)       peer reset        stay                  stay
-=====================  ================  ====================  =================
+==================  ==============  =============  ============
+Local state         Receives FRESH  Receives SYNC  Receives RUN
+==================  ==============  =============  ============
+FRESH (sends NULL)  to SYNC         to SYNC        flit ignored
+SYNC (sends NULL)   stay            to RUN         to RUN
+RUN (sends DATA)    peer reset      stay           stay
+==================  ==============  =============  ============
 
 Only good flits count. A flit is processed in the state it moves the receiver
 to, so a DATA flit is accepted when its header says RUN and the local state
@@ -460,18 +460,18 @@ Link state machine
 ``bry_lsm`` runs the PHY. ``LINK_UP`` in STATUS is the state UP together with
 the handshake state RUN.
 
-=========  ===================================================================
-State      Behavior
-=========  ===================================================================
-DISABLED   ``CTRL.TRAIN_EN`` is low. Nothing is transmitted.
-TRAIN      ``phy_train_req`` is high until ``phy_train_done`` rises.
-           Times out after ``TRAIN_TIMEOUT`` cycles.
-ALIGN      The transmitter runs. The receiver waits for ``phy_rx_sos``.
-           Times out after ``ALIGN_TIMEOUT`` cycles.
-UP         Flits flow in both directions.
-FAILED     The link has failed. Nothing is transmitted. Held until software
-           clears ``CTRL.TRAIN_EN``.
-=========  ===================================================================
+========  ================================================================
+State     Behavior
+========  ================================================================
+DISABLED  ``CTRL.TRAIN_EN`` is low. Nothing is transmitted.
+TRAIN     ``phy_train_req`` is high until ``phy_train_done`` rises.
+          Times out after ``TRAIN_TIMEOUT`` cycles.
+ALIGN     The transmitter runs. The receiver waits for ``phy_rx_sos``.
+          Times out after ``ALIGN_TIMEOUT`` cycles.
+UP        Flits flow in both directions.
+FAILED    The link has failed. Nothing is transmitted. Held until software
+          clears ``CTRL.TRAIN_EN``.
+========  ================================================================
 
 A retrain returns to TRAIN and is counted. It starts on ``RETRAIN_THRESH``
 consecutive bad flits, on ``SILENCE_TIMEOUT`` cycles in UP without a good
@@ -524,6 +524,7 @@ A presented AR or AW counts as issued, and failure handling starts after it.
 * The packer (with any partly packed message), replay, reorder and unpack
   units return to FRESH.
 
+Every R beat that the block completes locally with SLVERR carries zero data.
 While the link is DISABLED or FAILED, or before its first ``LINK_UP``, new
 requests on ``s_axi`` complete with SLVERR at once: a read with ``len+1``
 beats of zero data, a write after its W beats are accepted and discarded.
@@ -533,25 +534,26 @@ wait behind credits.
 Ordering
 --------
 
-================================================  =============================================
-Requests that meet                                Outcome
-================================================  =============================================
-Two reads with the same ID                        R beats return in AR order
-Two writes with the same ID                       B responses return in AW order
-A local SLVERR completion and a remote one,       Returned in request order for that ID
-same ID
-Reads with different IDs                          Order is free. R beats of different IDs may
-                                                  interleave as the far subordinate returns them.
-Writes with different IDs                         Issued on the far ``m_axi`` in ``s_axi`` AW
-                                                  order. B order is free.
-A read and a write to one address                 Order is free, as between AXI read and write
-                                                  channels. Software must wait for B before a
-                                                  read that must see the write.
-AR and AW on the far ``m_axi``                    Each channel is issued in arrival order. The
-                                                  order between the channels is free.
-W beats on the far ``m_axi``                      In AW order. WVALID never waits for AWREADY.
-Register access during a clear                    The access completes normally
-================================================  =============================================
+========================================  ===============================================
+Requests that meet                        Outcome
+========================================  ===============================================
+Two reads with the same ID                R beats return in AR order
+Two writes with the same ID               B responses return in AW order
+A local and a remote completion, same ID  Returned in request order for that ID
+Reads with different IDs                  Order is free. R beats of different IDs may
+                                          interleave as the far subordinate returns them.
+Writes with different IDs                 Issued on the far ``m_axi`` in ``s_axi`` AW
+                                          order. B order is free.
+A read and a write to one address         Order is free, as between AXI read and write
+                                          channels. Software must wait for B before a
+                                          read that must see the write.
+AR and AW on the far ``m_axi``            Each channel is issued in arrival order. The
+                                          order between the channels is free.
+W beats on ``s_axi``                      Accepted only after their burst's AW has
+                                          been accepted, in AW order
+W beats on the far ``m_axi``              In AW order. WVALID never waits for AWREADY.
+Register access during a clear            The access completes normally
+========================================  ===============================================
 
 Burst legality
 --------------
@@ -588,49 +590,54 @@ error. ``apb_pstrb`` is ignored and every write updates the whole register.
 Every access completes in its first access phase (``apb_pready`` is high
 whenever ``psel`` and ``penable`` are high, outside reset).
 
-======  ====================  ======  ===========  ===================================
-Offset  Name                  Access  Reset        Description
-======  ====================  ======  ===========  ===================================
-0x000   CTRL                  RW      0x0          Bit 0 TRAIN_EN
-0x004   STATUS                RO      0x0          See below
-0x010   RETRAIN_THRESH        RW      4            Bits 7:0, consecutive bad flits that start a retrain
-0x014   RETRAIN_LIMIT         RW      3            Bits 7:0, unrecovered retrains allowed in a row
-0x018   RECOVER_FLITS         RW      64           Bits 15:0, good flits that recover a retrain
-0x01C   TRAIN_TIMEOUT         RW      32768        Bits 19:0, cycles in TRAIN
-0x020   ALIGN_TIMEOUT         RW      2048         Bits 15:0, cycles in ALIGN
-0x024   SILENCE_TIMEOUT       RW      4096         Bits 15:0, cycles in UP without a good flit
-0x028   REPLAY_TIMEOUT        RW      1024         Bits 15:0, cycles without ack progress
-0x02C   NAK_HOLDOFF           RW      256          Bits 11:0, cycles between resends for one NAK
-0x030   RESP_WEIGHT           RW      4            Bits 3:0, response messages before a waiting request (0 acts as 1)
-0x040   ERR_CNT               RC      0            Bad flits, protocol errors, retrains, link failures, peer resets and illegal bursts
-0x044   CNT_CORRECTED         RC      0            Bytes corrected by the FEC
-0x048   CNT_BAD_FLIT          RC      0            Bad flits
-0x04C   CNT_NAK_TX            RC      0            NAKs sent (a new nak_seq or mode)
-0x050   CNT_NAK_RX            RC      0            NAKs acted on
-0x054   CNT_RESEND            RC      0            Flits resent
-0x058   CNT_FULL_RESEND       RC      0            Full resends
-0x05C   CNT_RETRAIN           RC      0            Retrains
-0x060   CNT_LINK_FAIL         RC      0            Link failures, including TRAIN_EN falls
-0x064   CNT_PEER_RESET        RC      0            Peer resets seen in RUN
-0x068   CNT_PROTO_ERR         RC      0            Protocol errors
-0x06C   CNT_ILLEGAL_BURST     RC      0            Illegal bursts on ``s_axi``
-======  ====================  ======  ===========  ===================================
+======  =================  ======  =====  ===================================================================================
+Offset  Name               Access  Reset  Description
+======  =================  ======  =====  ===================================================================================
+0x000   CTRL               RW      0x0    Bit 0 TRAIN_EN
+0x004   STATUS             RO      0x0    See below
+0x010   RETRAIN_THRESH     RW      4      Bits 7:0, consecutive bad flits that start a retrain
+0x014   RETRAIN_LIMIT      RW      3      Bits 7:0, unrecovered retrains allowed in a row
+0x018   RECOVER_FLITS      RW      64     Bits 15:0, good flits that recover a retrain
+0x01C   TRAIN_TIMEOUT      RW      32768  Bits 19:0, cycles in TRAIN
+0x020   ALIGN_TIMEOUT      RW      2048   Bits 15:0, cycles in ALIGN
+0x024   SILENCE_TIMEOUT    RW      4096   Bits 15:0, cycles in UP without a good flit
+0x028   REPLAY_TIMEOUT     RW      1024   Bits 15:0, cycles without ack progress
+0x02C   NAK_HOLDOFF        RW      256    Bits 11:0, cycles between resends for one NAK
+0x030   RESP_WEIGHT        RW      4      Bits 3:0, response messages before a waiting request (0 acts as 1)
+0x040   ERR_CNT            RC      0      Bad flits, protocol errors, retrains, link failures, peer resets and illegal bursts
+0x044   CNT_CORRECTED      RC      0      Bytes corrected by the FEC
+0x048   CNT_BAD_FLIT       RC      0      Bad flits
+0x04C   CNT_NAK_TX         RC      0      NAKs sent (a new nak_seq or mode)
+0x050   CNT_NAK_RX         RC      0      NAKs acted on
+0x054   CNT_RESEND         RC      0      Flits resent
+0x058   CNT_FULL_RESEND    RC      0      Full resends
+0x05C   CNT_RETRAIN        RC      0      Retrains
+0x060   CNT_LINK_FAIL      RC      0      Link failures, including TRAIN_EN falls
+0x064   CNT_PEER_RESET     RC      0      Peer resets seen in RUN
+0x068   CNT_PROTO_ERR      RC      0      Protocol errors
+0x06C   CNT_ILLEGAL_BURST  RC      0      Illegal bursts on ``s_axi``
+======  =================  ======  =====  ===================================================================================
 
-RC counters are 32 bits, saturate at 0xFFFFFFFF and clear when written with
-any value. Events reach the counters one cycle after they happen, and an
+Unused register bits read as zero. RC counters are 32 bits, saturate at
+0xFFFFFFFF and clear when written with any value. ``ERR_CNT`` is a counter of
+its own: writing it clears only ``ERR_CNT``, and events that happen in the
+same cycle each count. Flits count in ``CNT_BAD_FLIT`` and
+``CNT_CORRECTED`` only once the receiver is aligned, and bytes corrected in a
+flit that is then found bad are not counted. A fall of ``phy_rx_valid`` in the
+middle of a flit makes that flit bad. Events reach the counters one cycle after they happen, and an
 event that reaches a counter in the cycle of its clearing write is lost.
 
 STATUS fields:
 
-======  ==========  =========================================================
-Bits    Name        Meaning
-======  ==========  =========================================================
-0       LINK_UP     State UP and handshake RUN
-1       FAILED      State FAILED
-4:2     LSM_STATE   0 DISABLED, 1 TRAIN, 2 ALIGN, 3 UP, 4 FAILED
-6:5     HS_STATE    Local handshake state, 0 FRESH, 1 SYNC, 2 RUN
-7       EVER_UP     LINK_UP has been seen since TRAIN_EN rose
-======  ==========  =========================================================
+====  =========  =============================================
+Bits  Name       Meaning
+====  =========  =============================================
+0     LINK_UP    State UP and handshake RUN
+1     FAILED     State FAILED
+4:2   LSM_STATE  0 DISABLED, 1 TRAIN, 2 ALIGN, 3 UP, 4 FAILED
+6:5   HS_STATE   Local handshake state, 0 FRESH, 1 SYNC, 2 RUN
+7     EVER_UP    LINK_UP has been seen since TRAIN_EN rose
+====  =========  =============================================
 
 Unit boundaries
 ---------------
@@ -638,41 +645,41 @@ Unit boundaries
 The units connect through the SystemVerilog interfaces in ``rtl/if``. Every
 interface below is synchronous to ``clk``.
 
-=================  ======================  ======================  ==========================================
-Interface          Source                  Destination             Contract
-=================  ======================  ======================  ==========================================
-bry_ax_if          bry_axi_sub (AW, AR)    bry_pack                valid/ready, one request per handshake
-bry_wstage_if      bry_axi_sub             bry_pack                Four-entry lookahead of W staging, data and
-                                                                   strobes of entry 0, one pop a cycle at most
-bry_rstage_if      bry_axi_mgr             bry_pack                Four-entry lookahead of R staging, data of
-                                                                   entry 0, one pop a cycle at most
-bry_b_if           bry_axi_mgr             bry_pack                valid/ready, B staging
-bry_payload_if     bry_pack                bry_replay              Row 0 then row 1 of one payload. Row 1 is
-                                                                   valid in the cycle after row 0 is taken and
-                                                                   is taken at once.
-bry_flit_if        bry_replay              bry_protect             One row every cycle out of reset, rows 0 and
-                                                                   1 alternating, header with row 0
-bry_wire_if        bry_protect             bry_lsm                 Transmit halves in wire byte order, one
-                                                                   every cycle, halves 0 and 1 alternating
-bry_wire_if        bry_lsm                 bry_protect             Received halves after de-striping and
-                                                                   alignment. A half 0 without a half 1 in the
-                                                                   next cycle is a bad flit.
-bry_flit_if        bry_protect             bry_reorder             Good flits only, row 0 then row 1 on
-                                                                   consecutive cycles
-bry_event_if       every unit              bry_lsm                 One-cycle event pulses for the counters
-bry_peer_if        bry_reorder             replay, pack, lsm       Header of every good flit, one cycle
-bry_rxstate_if     bry_reorder             bry_replay              Current ack and NAK state
-bry_row_if         bry_reorder             bry_unpack              Released rows in sequence order, row 0 then
-                                                                   row 1 on consecutive cycles, no backpressure
-bry_r_if, bry_b_if bry_unpack              bry_axi_sub             Receive buffer heads. A handshake frees one
-                                                                   credit.
-bry_ax_if, bry_w_if bry_unpack             bry_axi_mgr             Receive queue heads. A handshake frees one
-                                                                   credit.
-bry_credit_if      bry_unpack              bry_replay              Cumulative freed counts, indexed by
-                                                                   credit_ch
-bry_link_if        bry_lsm                 every unit              Clear pulse, link open, DATA allowed, full
-                                                                   resend pulse, handshake state, settings
-=================  ======================  ======================  ==========================================
+===================  ====================  =================  ============================================
+Interface            Source                Destination        Contract
+===================  ====================  =================  ============================================
+bry_ax_if            bry_axi_sub (AW, AR)  bry_pack           valid/ready, one request per handshake
+bry_wstage_if        bry_axi_sub           bry_pack           Four-entry lookahead of W staging, data and
+                                                              strobes of entry 0, one pop a cycle at most
+bry_rstage_if        bry_axi_mgr           bry_pack           Four-entry lookahead of R staging, data of
+                                                              entry 0, one pop a cycle at most
+bry_b_if             bry_axi_mgr           bry_pack           valid/ready, B staging
+bry_payload_if       bry_pack              bry_replay         Row 0 then row 1 of one payload. Row 1 is
+                                                              valid in the cycle after row 0 is taken and
+                                                              is taken at once.
+bry_flit_if          bry_replay            bry_protect        One row every cycle out of reset, rows 0 and
+                                                              1 alternating, header with row 0
+bry_wire_if          bry_protect           bry_lsm            Transmit halves in wire byte order, one
+                                                              every cycle, halves 0 and 1 alternating
+bry_wire_if          bry_lsm               bry_protect        Received halves after de-striping and
+                                                              alignment. A half 0 without a half 1 in the
+                                                              next cycle is a bad flit.
+bry_flit_if          bry_protect           bry_reorder        Good flits only, row 0 then row 1 on
+                                                              consecutive cycles
+bry_event_if         every unit            bry_lsm            One-cycle event pulses for the counters
+bry_peer_if          bry_reorder           replay, pack, lsm  Header of every good flit, one cycle
+bry_rxstate_if       bry_reorder           bry_replay         Current ack and NAK state
+bry_row_if           bry_reorder           bry_unpack         Released rows in sequence order, row 0 then
+                                                              row 1 on consecutive cycles, no backpressure
+bry_r_if, bry_b_if   bry_unpack            bry_axi_sub        Receive buffer heads. A handshake frees one
+                                                              credit.
+bry_ax_if, bry_w_if  bry_unpack            bry_axi_mgr        Receive queue heads. A handshake frees one
+                                                              credit.
+bry_credit_if        bry_unpack            bry_replay         Cumulative freed counts, indexed by
+                                                              credit_ch
+bry_link_if          bry_lsm               every unit         Clear pulse, link open, DATA allowed, full
+                                                              resend pulse, handshake state, settings
+===================  ====================  =================  ============================================
 
 Inside the block a flit moves as two slot-aligned rows of eight slot
 positions. Row 0 holds slots 0 to 7 and row 1 holds slots 8 to 14 in positions
