@@ -28,8 +28,8 @@ First review
      - Two NAK modes. SINGLE reports one missing flit and the run after it.
        RANGE reports a missing run and frees nothing. Map entries have a
        valid bit, and a NAK for an unheld sequence is a protocol error.
-     - Murphi link model (``make model``). Directed test with two
-       consecutive lost flits: not yet written.
+     - Murphi link model (``make model``), ``reorder_unit`` (two and three
+       consecutive losses). Top-level directed test: not yet written.
    * - DR2
      - A corrupted resend turns into a resend storm. The receiver drops
        flits 128 or more ahead, the repeated go-back NAK restarts a full
@@ -68,14 +68,15 @@ First review
        11 sideband bits per beat.
      - medium
      - Separate W strobe and R sideband arrays behind the RAM wrapper.
-     - ``wstrb_zero_256``. Synthesis memory report: not yet run.
+     - ``wstrb_zero_256``. Synthesis memory report: see the README.
    * - DR7
      - Silence from the peer ends nothing. A peer held in reset sends no bad
        flits, so no retrain is counted and reads hang.
      - high
      - ``SILENCE_TIMEOUT`` in UP and ``ALIGN_TIMEOUT`` count retrains. The
        link layer never relies on the PHY to report that the peer has gone.
-     - Directed peer-reset tests: not yet written.
+     - ``peer_reset``: one instance is reset and left disabled, and every
+       request of the other completes exactly once as it fails.
    * - DR8
      - Staged messages cross a reset into the new session. Stale R beats
        complete a new read with the same ID, and an AR completed with SLVERR
@@ -91,21 +92,22 @@ First review
      - high
      - Presented transfers sit in output registers outside the clear and
        complete unchanged.
-     - Bound AXI port checker in every test. Link failure tests: not yet
-       written.
+     - Bound AXI port checker in every test, including ``peer_reset``.
+       Tests with READY held low through a clear: not yet written.
    * - DR10
      - A run of consecutive losses was repaired one flit per round trip.
      - medium
      - A RANGE NAK repairs the whole missing run in one round trip.
-     - Murphi link model. Directed test with three bad flits: not yet
-       written.
+     - Murphi link model, ``reorder_unit`` (range test). Top-level test
+       with three bad flits: not yet written.
    * - DR11
      - With 256-beat R credits, ``replay_storm`` cannot reach 97% of the
        error-free rate because the pool runs dry during each hold.
      - medium
      - ``replay_storm`` runs ``rd_stream`` traffic. R and W buffers grow to
        512 beats, credit counters to 10 bits and the flit type to 1 bit.
-     - ``replay_storm``: not yet written.
+     - ``replay_storm``. It fails its target today (90.7% at seed 11) and
+       is listed in the known issues.
    * - DR12
      - The standing backlog lengthens the AXI round trip to about 660
        cycles, so 64 outstanding reads cap 4-beat bursts under errors.
@@ -121,7 +123,9 @@ First review
      - The harness holds sub, mgr, pack, replay, reorder and unpack of two
        instances with data outside any property cut and timers scaled down.
        Handshake properties are proved per unit.
-     - ``make formal``: not yet written.
+     - ``make formal``. The handshake proofs of ``bry_axi_sub`` and
+       ``bry_axi_mgr`` pass. The two-instance proofs do not finish their
+       model preparation and fail, as listed in the known issues.
 
 Second review
 -------------
