@@ -105,13 +105,20 @@ module bry_axi_sub_rtab
     end
   end
 
-  // Register the R outputs. A presented beat is not part of the clear.
+  // Register the R outputs. A presented beat is not part of the clear, and a
+  // beat queued behind it becomes SLVERR with zero data.
+  localparam r_beat_t ScrubKeep = '{side: '{last: 1'b1, resp: 2'b00, id: '1}, data: '0};
+  localparam r_beat_t ScrubSet = '{side: '{last: 1'b0, resp: RespSlverr, id: '0}, data: '0};
+
   bry_skid #(
-      .Width(BeatW)
+      .Width    (BeatW),
+      .ScrubKeep(ScrubKeep),
+      .ScrubSet (ScrubSet)
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
+      .scrub    (clear),
       .in_valid (beat_valid),
       .in_ready (beat_ready),
       .in_data  (beat),

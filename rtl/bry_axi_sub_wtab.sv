@@ -116,13 +116,20 @@ module bry_axi_sub_wtab
   // Form the response, SLVERR for a local completion
   assign resp = resp_local ? '{resp: RespSlverr, id: local_id} : b_rx.b;
 
-  // Register the B outputs. A presented response is not part of the clear.
+  // Register the B outputs. A presented response is not part of the clear,
+  // and a response queued behind it becomes SLVERR.
+  localparam axi_b_t ScrubKeep = '{resp: 2'b00, id: '1};
+  localparam axi_b_t ScrubSet = '{resp: RespSlverr, id: '0};
+
   bry_skid #(
-      .Width($bits(axi_b_t))
+      .Width    ($bits(axi_b_t)),
+      .ScrubKeep(ScrubKeep),
+      .ScrubSet (ScrubSet)
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
+      .scrub    (clear),
       .in_valid (resp_valid),
       .in_ready (resp_ready),
       .in_data  (resp),

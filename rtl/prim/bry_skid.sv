@@ -1,11 +1,14 @@
 // Two-entry skid buffer that registers ready
 
 module bry_skid #(
-    parameter int unsigned Width = 64
+    parameter int unsigned Width = 64,
+    parameter logic [Width-1:0] ScrubKeep = '1,
+    parameter logic [Width-1:0] ScrubSet = '0
 ) (
     input  logic             clk,
     input  logic             rst_n,
     input  logic             clear,
+    input  logic             scrub,
     input  logic             in_valid,
     output logic             in_ready,
     input  logic [Width-1:0] in_data,
@@ -18,6 +21,7 @@ module bry_skid #(
   logic [Width-1:0] main_data;
   logic             spare_valid;
   logic [Width-1:0] spare_data;
+  logic [Width-1:0] spare_view;
 
   assign in_ready  = rst_n && !spare_valid;
   assign out_valid = main_valid;
@@ -38,12 +42,18 @@ module bry_skid #(
     end
   end
 
+  // Rewrite the entry behind the presented one on scrub. The presented entry
+  // must complete unchanged, but nothing behind it may leave as it was.
+  assign spare_view = scrub ? ((spare_data & ScrubKeep) | ScrubSet) : spare_data;
+
   // Move data
   always_ff @(posedge clk) begin
     if (!main_valid || out_ready) begin
-      main_data <= spare_valid ? spare_data : in_data;
+      main_data <= spare_valid ? spare_view : in_data;
     end else if (in_valid && in_ready) begin
       spare_data <= in_data;
+    end else begin
+      spare_data <= spare_view;
     end
   end
 
@@ -51,7 +61,9 @@ module bry_skid #(
   // Hold output until taken
   a_hold :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-      out_valid && !out_ready |=> out_valid && $stable(out_data));
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ));
 `endif
 
 endmodule
