@@ -221,6 +221,26 @@ class Side:
         return tag
 
 
+    def read_refused(self, ident, addr, length, size, burst):
+        """A read that the closed link completes at once with zero data."""
+        tag = self.tag
+        self.tag += 1
+        self.stim.append(("R", tag, ident, addr, length, size, burst,
+                          self.model.phase, 0, 0, 0, 0, 0))
+        self.expect.append(("RX", tag, [(SLVERR, 0)] * (length + 1)))
+        return tag
+
+    def write_refused(self, ident, addr, length, size, burst, beats):
+        """A write whose beats the closed link discards before BRESP SLVERR."""
+        assert len(beats) == length + 1
+        tag = self.tag
+        self.tag += 1
+        self.stim.append(("W", tag, ident, addr, length, size, burst,
+                          self.model.phase, 0, 0, 0, 0, 0, beats))
+        self.expect.append(("BX", tag, SLVERR))
+        return tag
+
+
 class Model:
 
     def __init__(self, seed):
@@ -234,6 +254,17 @@ class Model:
         self.guard_lines = {"a": set(), "b": set()}
         self.touched = {"a": set(), "b": set()}
         self.registers = False
+        self.session_far = {"a": 0, "b": 0}
+
+    # Requests before a link failure reach the far side only in part, so the
+    # memory image covers the new session alone and the far requests of the
+    # new session get a file of their own.
+    def new_session(self):
+        self.barrier()
+        for name, side in self.sides.items():
+            self.session_far[name] = len(side.far)
+        self.touched = {"a": set(), "b": set()}
+        self.guard_lines = {"a": set(), "b": set()}
 
     # Reads and writes in one phase must not share a line because their
     # order at the far memory is free.
@@ -287,6 +318,10 @@ class Model:
             # Requests that reach the far m_axi, in order per channel
             with open(os.path.join(folder, f"far_{OTHER[name]}.txt"), "w") as out:
                 for entry in side.far:
+                    out.write("%s %x %x %d %d %d %x %x %x %x %x\n" % entry)
+            with open(os.path.join(folder, f"far_{OTHER[name]}_new.txt"),
+                      "w") as out:
+                for entry in side.far[self.session_far[name]:]:
                     out.write("%s %x %x %d %d %d %x %x %x %x %x\n" % entry)
             memory = self.memory[name]
             with open(os.path.join(folder, f"mem_{name}.txt"), "w") as out:
@@ -519,6 +554,99 @@ def gen_peer_reset(model, rng):
             side.read(index % 16, read_base + index * 2048, 15, 7, INCR)
 
 
+# Link failure, retraining and reset cases
+
+
+def old_session(model, rng, name, count, read_base, write_base):
+    """Reads of random length with IDs 0 to 7, and a write in every four."""
+    side = model.sides[name]
+    for index in range(count):
+        length = rng.randrange(16)
+        if index % 4 == 3:
+            side.write(index % 4, write_base + index * 2048, length, 7, INCR,
+                       full_beats(rng, length + 1))
+        else:
+            side.read(rng.randrange(8), read_base + index * 2048, length, 7,
+                      INCR)
+
+
+def refused_pair(model, rng, name, ident, base):
+    side = model.sides[name]
+    side.read_refused(ident, base, 15, 7, INCR)
+    side.write_refused(ident, base + 0x800, 3, 7, INCR, full_beats(rng, 4))
+
+
+def fresh_session(model, rng, names, count, write_base, read_base, idents=8):
+    """Writes and reads with the IDs of the old session, then reads back."""
+    written = {name: [] for name in names}
+    for name in names:
+        side = model.sides[name]
+        for index in range(count):
+            ident = index % idents
+            addr = read_base + index * 2048
+            if index % 3 == 2:
+                addr = write_base + index * 2048
+                length = rng.randrange(16)
+                side.write(ident, addr, length, 7, INCR,
+                           lane_beats(rng, addr, length, 7, INCR))
+                written[name].append((ident, addr, length))
+            else:
+                side.read(ident, addr, rng.randrange(16), 7, INCR)
+    model.barrier()
+    for name in names:
+        side = model.sides[name]
+        for ident, addr, length in written[name]:
+            side.read(ident, addr, length, 7, INCR)
+
+
+def gen_train_en_fall(model, rng):
+    old_session(model, rng, "a", 160, 0x0000_1000_0000, 0x0000_2000_0000)
+    model.barrier()
+    refused_pair(model, rng, "a", 3, 0x0000_1800_0000)
+    model.new_session()
+    fresh_session(model, rng, "ab", 120, 0x0000_3000_0000, 0x0000_4000_0000)
+
+
+def gen_late_partner(model, rng):
+    for ident in range(4):
+        refused_pair(model, rng, "a", ident, 0x0000_1800_0000 + ident * 0x1000)
+    model.barrier()
+    fresh_session(model, rng, "ab", 120, 0x0000_3000_0000, 0x0000_4000_0000)
+
+
+def gen_one_side_retrain(model, rng):
+    fresh_session(model, rng, "ab", 600, 0x0000_3000_0000, 0x0000_4000_0000,
+                  16)
+
+
+def gen_link_fail(model, rng):
+    for name in "ab":
+        old_session(model, rng, name, 160, 0x0000_1000_0000,
+                    0x0000_2000_0000)
+    model.barrier()
+    for name in "ab":
+        refused_pair(model, rng, name, 3, 0x0000_1800_0000)
+    model.new_session()
+    fresh_session(model, rng, "ab", 120, 0x0000_3000_0000, 0x0000_4000_0000)
+
+
+def gen_held_ready_reset(model, rng):
+    old_session(model, rng, "a", 200, 0x0000_1000_0000, 0x0000_2000_0000)
+    model.new_session()
+    fresh_session(model, rng, "ab", 300, 0x0000_3000_0000, 0x0000_4000_0000)
+
+
+def gen_first_cycle(model, rng):
+    plan = [("ab", 0x0000_3000_0000), ("a", 0x0000_3100_0000),
+            ("b", 0x0000_3200_0000)]
+    for step, (names, base) in enumerate(plan):
+        for name in names:
+            refused_pair(model, rng, name, step, 0x0000_1800_0000)
+        model.barrier()
+        fresh_session(model, rng, "ab", 24, base, base + 0x80_0000)
+        model.barrier()
+
+
 def gen_none(model, rng):
     pass
 
@@ -535,6 +663,12 @@ GENERATORS = {
     "bring_up": gen_none,
     "illegal_burst": gen_illegal_burst,
     "regs": gen_none,
+    "train_en_fall": gen_train_en_fall,
+    "late_partner": gen_late_partner,
+    "one_side_retrain": gen_one_side_retrain,
+    "link_fail": gen_link_fail,
+    "held_ready_reset": gen_held_ready_reset,
+    "first_cycle": gen_first_cycle,
 }
 
 

@@ -69,6 +69,7 @@ module bry_axi_mgr_bfm
   bit accept_slverr = 0;
   int balance = -1;
   int ar_presented = 0;
+  int phase_limit = 32'h7FFF_FFFF;
 
   // Stimulus
   req_t ar_queue[$];
@@ -198,6 +199,7 @@ module bry_axi_mgr_bfm
   endtask
 
   function automatic bit phase_ready(int phase);
+    if (phase > phase_limit) return 0;
     for (int earlier = 0; earlier < phase; earlier++) begin
       if (phase_open.exists(earlier) && phase_open[earlier] != 0) return 0;
     end
@@ -234,6 +236,56 @@ module bry_axi_mgr_bfm
            ));
     end
     if (w_queue.size() != 0) fail($sformatf("%0d W beats never accepted", w_queue.size()));
+  endfunction
+
+  function automatic int count_below(int values[$], int limit);
+    int count;
+    count = 0;
+    foreach (values[i]) if (values[i] < limit) count++;
+    return count;
+  endfunction
+
+  // Drop the requests of one phase that were never presented
+  function automatic int drop_unpresented(int phase);
+    req_t ar_kept[$];
+    req_t aw_kept[$];
+    wbeat_t w_kept[$];
+    int dropped;
+    int gone[$];
+    dropped = 0;
+    foreach (ar_queue[i]) begin
+      if (ar_queue[i].phase == phase && !(i == 0 && arvalid)) begin
+        phase_open[phase]--;
+        reads_total--;
+        dropped++;
+      end else begin
+        ar_kept.push_back(ar_queue[i]);
+      end
+    end
+    foreach (aw_queue[i]) begin
+      if (aw_queue[i].phase == phase && !(i == 0 && awvalid)) begin
+        phase_open[phase]--;
+        writes_total--;
+        dropped++;
+        gone.push_back(tag_write_index[aw_queue[i].tag]);
+      end else begin
+        aw_kept.push_back(aw_queue[i]);
+      end
+    end
+    foreach (w_queue[i]) begin
+      if (w_queue[i].phase != phase || w_queue[i].write_index < aw_presented) begin
+        w_kept.push_back(w_queue[i]);
+      end
+    end
+    // Renumber later writes so that their W beats still follow their own AW
+    foreach (w_kept[i]) w_kept[i].write_index -= count_below(gone, w_kept[i].write_index);
+    foreach (tag_write_index[tag]) begin
+      tag_write_index[tag] -= count_below(gone, tag_write_index[tag]);
+    end
+    ar_queue = ar_kept;
+    aw_queue = aw_kept;
+    w_queue  = w_kept;
+    return dropped;
   endfunction
 
   // Drive requests

@@ -439,6 +439,12 @@ initial begin
     "bring_up": test_bring_up();
     "illegal_burst": test_illegal_burst();
     "regs": test_regs();
+    "train_en_fall": test_train_en_fall();
+    "late_partner": test_late_partner();
+    "one_side_retrain": test_one_side_retrain();
+    "link_fail": test_link_fail();
+    "held_ready_reset": test_held_ready_reset();
+    "first_cycle": test_first_cycle();
     default: fail_test({"unknown test ", test_name});
   endcase
   finish_test();
