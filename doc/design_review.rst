@@ -77,6 +77,8 @@ First review
        link layer never relies on the PHY to report that the peer has gone.
      - ``peer_reset``: one instance is reset and left disabled, and every
        request of the other completes exactly once as it fails.
+       ``link_fail``: the retrain limit is exceeded with traffic
+       outstanding.
    * - DR8
      - Staged messages cross a reset into the new session. Stale R beats
        complete a new read with the same ID, and an AR completed with SLVERR
@@ -85,15 +87,19 @@ First review
      - The clear drops every staging buffer and any partly packed message
        in one cycle. The manager issues nothing new until every transaction
        issued before the clear has completed.
-     - Directed peer-reset test with staged reads: not yet written.
+     - ``held_ready_reset``: no request of the old session reaches the far
+       ``m_axi``, and same-ID reads in the new session get new data.
    * - DR9
      - The clear removed a transfer while its VALID was high, so BID or
        BRESP changed under BVALID.
      - high
      - Presented transfers sit in output registers outside the clear and
        complete unchanged.
-     - Bound AXI port checker in every test, including ``peer_reset``.
-       Tests with READY held low through a clear: not yet written.
+     - Bound AXI port checker in every test, ``held_ready_reset`` and
+       ``train_en_fall``. These tests found that a response queued behind
+       the presented one left unchanged after the clear. Such a response is
+       now turned into SLVERR, so only the presented transfer completes
+       as it was.
    * - DR10
      - A run of consecutive losses was repaired one flit per round trip.
      - medium
@@ -148,7 +154,7 @@ Second review
      - A fall of ``TRAIN_EN`` outside DISABLED is a link failure. The link
        clears, outstanding transactions complete with SLVERR, and the state
        machine enters DISABLED.
-     - Directed test: not yet written.
+     - ``train_en_fall`` (seeds 1 and 2)
    * - DR15
      - Two packages enabled at different times both reach FAILED, because
        the first one counts its lonely training timeouts as unrecovered
@@ -157,7 +163,7 @@ Second review
      - Until the first ``LINK_UP`` after ``TRAIN_EN`` rises, training
        repeats without counting towards ``RETRAIN_LIMIT``, and requests get
        SLVERR at once.
-     - Directed test: not yet written.
+     - ``late_partner``: the instances are enabled 20,000 cycles apart.
    * - DR16
      - Only one end retrains. It waits in ALIGN for a start-of-stream that
        the other end, still in UP, never sends again. The ends chase each
@@ -166,7 +172,7 @@ Second review
      - The transmitter marks the first half of every 64th flit with
        start-of-stream, and the receiver aligns on any marked half.
        ``ALIGN_TIMEOUT`` is well above the period plus the flight time.
-     - Directed test: not yet written.
+     - ``one_side_retrain``: bad flits in one direction only.
    * - DR17
      - An R beat held on ``s_axi`` across a peer reset is popped after the
        new session starts, and its credit is returned to a peer that never
@@ -176,8 +182,8 @@ Second review
      - A credit is returned when its entry leaves the receive buffer. A
        transfer held at a port across a clear left the buffer before the
        clear, so it returns nothing in the new session.
-     - Directed test with READY low on each port through a peer reset: not
-       yet written.
+     - ``held_ready_reset``: READY held low on both ports through a reset of
+       the peer, then same-ID traffic in the new session.
    * - DR18
      - Found by the link model. The peer reaches RUN and sends DATA 0 while
        this instance is in SYNC, then this instance is reset and is back in

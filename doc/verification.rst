@@ -93,6 +93,22 @@ TEST=name SEED=n`` runs one test.
    * - ``replay_storm``
      - ``rd_stream`` traffic with 1 spoiled flit in 1,000 and 1 corrected
        byte error in 100, against 97% of the error-free figure
+   * - ``train_en_fall``
+     - ``TRAIN_EN`` cleared with reads and writes outstanding, SLVERR in per-ID
+       order, then a new session
+   * - ``late_partner``
+     - Instances enabled 20,000 cycles apart reach ``LINK_UP`` with no
+       counted retrain
+   * - ``one_side_retrain``
+     - Only one instance retrains and realigns on the running stream
+   * - ``link_fail``
+     - Retrain limit exceeded with traffic outstanding, FAILED held until
+       software clears ``TRAIN_EN``, then a new session
+   * - ``held_ready_reset``
+     - READY held low on both ports across a peer reset, then same-ID
+       traffic in the new session
+   * - ``first_cycle``
+     - An APB access and AXI requests in the first cycle after each reset
 
 Cases still to be written
 -------------------------
@@ -101,14 +117,6 @@ These cases come from the design review and the protocol models. Each is to
 become a directed test. Until then it is covered only where the table in
 ``design_review.rst`` says so.
 
-* A fall of ``TRAIN_EN`` with reads outstanding: every read completes with
-  SLVERR in per-ID order, and a new read of the same ID follows them (DR14).
-* The two instances enabled 20,000 cycles apart: both reach ``LINK_UP`` and
-  neither fails (DR15).
-* Bad flits seen by one instance only, so that only it retrains: it realigns
-  on the running stream of the other (DR16).
-* READY held low on each AXI port across a peer reset, then same-ID traffic
-  in the new session (DR17, DR8, DR9).
 * A reset of one instance while the other has sent DATA 0 in RUN and it is
   in SYNC (DR18).
 * Two consecutive lost flits, a lost resend, a NAK at sequence wrap, an ack
@@ -118,4 +126,3 @@ become a directed test. Until then it is covered only where the table in
 * The protocol model's pipeline cases: a new flit followed directly by a
   replay-timeout full resend and by a resend slot, and a gap that fills while
   a release is still on the output.
-* An APB access and an AXI request in the first cycle after each reset.
