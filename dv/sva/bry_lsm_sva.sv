@@ -89,7 +89,31 @@ module bry_lsm_sva
   assert property (@(posedge clk) rst_n && live_q |-> phy_train_req == (state == LsmTrain));
 
   a_reset_idle :
-  assert property (@(posedge clk) rst_n && !live_q |-> !phy_tx_valid && !phy_train_req && !clear);
+  assert property (@(posedge clk)
+      rst_n && !live_q |-> !phy_tx_valid && !phy_tx_sos && !phy_train_req && !clear);
+
+  // Mark the first flit of a stream and then every SosPeriodFlits-th flit
+  localparam int unsigned SosCycles = 2 * SosPeriodFlits;
+
+  logic [$clog2(SosCycles)-1:0] sos_age_q;
+  logic stream_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !phy_tx_valid) begin
+      stream_q <= 1'b0;
+      sos_age_q <= '0;
+    end else begin
+      stream_q <= 1'b1;
+      sos_age_q <= phy_tx_sos ? 1 : sos_age_q + 1'b1;
+    end
+  end
+
+  a_sos_first :
+  assert property (@(posedge clk) rst_n && live_q && phy_tx_valid && !stream_q |-> phy_tx_sos);
+
+  a_sos_period :
+  assert property (@(posedge clk)
+      rst_n && live_q && phy_tx_valid && stream_q |-> phy_tx_sos == (sos_age_q == '0));
 
   // Receive halves
   a_rx_pair :

@@ -4,6 +4,7 @@ set -euo pipefail
 
 build=${1:-build/pack}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
+rtl=$(realpath -m "${RTL_DIR:-$root/rtl}")
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
@@ -12,7 +13,7 @@ verilator --binary --timing --assert --timescale 1ns/1ps -j 4 -Wall -Wno-UNUSEDP
   -x-initial unique -x-assign unique \
   --top-module bry_pack_tb -Mdir "$build/obj" -o bry_pack_tb \
   -CFLAGS -O1 "$root/dv/unit/pack/lint.vlt" \
-  "$root/rtl/bry_pkg.sv" "$root"/rtl/if/*.sv "$root/rtl/bry_pack.sv" \
+  "$rtl/bry_pkg.sv" "$rtl"/if/*.sv "$rtl/bry_pack.sv" \
   "$root/dv/sva/bry_pack_sva.sv" "$root/dv/unit/pack/bry_pack_tb.sv" \
   >"$build/build.log" 2>&1 || { tail -30 "$build/build.log"; exit 1; }
 

@@ -4,23 +4,24 @@ set -u
 
 build=$(realpath -m "${1:-build/protect}")
 root=$(cd "$(dirname "$0")/../../.." && pwd)
+rtl_dir=$(realpath -m "${RTL_DIR:-$root/rtl}")
 venv="$build/venv"
 cases="$build/cases"
 seed="${2:-${SEED:-1}}"
 
 rtl=(
-  rtl/bry_pkg.sv
-  rtl/bry_fec_pkg.sv
-  rtl/if/bry_flit_if.sv
-  rtl/if/bry_wire_if.sv
-  rtl/if/bry_event_if.sv
-  rtl/bry_crc32.sv
-  rtl/bry_rs_parity.sv
-  rtl/bry_rs_syndrome.sv
-  rtl/bry_rs_locate.sv
-  rtl/bry_protect_tx.sv
-  rtl/bry_protect_rx.sv
-  rtl/bry_protect.sv
+  "$rtl_dir"/bry_pkg.sv
+  "$rtl_dir"/bry_fec_pkg.sv
+  "$rtl_dir"/if/bry_flit_if.sv
+  "$rtl_dir"/if/bry_wire_if.sv
+  "$rtl_dir"/if/bry_event_if.sv
+  "$rtl_dir"/bry_crc32.sv
+  "$rtl_dir"/bry_rs_parity.sv
+  "$rtl_dir"/bry_rs_syndrome.sv
+  "$rtl_dir"/bry_rs_locate.sv
+  "$rtl_dir"/bry_protect_tx.sv
+  "$rtl_dir"/bry_protect_rx.sv
+  "$rtl_dir"/bry_protect.sv
 )
 
 fail() {
@@ -45,9 +46,9 @@ if [ -z "$python" ] || ! "$python" -c "import reedsolo, galois" 2>/dev/null; the
 fi
 
 # Check that the committed matrices match their generator
-echo "checking rtl/bry_fec_pkg.sv against its generator"
-python3 rtl/gen/gen_fec_pkg.py "$build/bry_fec_pkg.sv" > /dev/null || fail "generator failed"
-cmp -s "$build/bry_fec_pkg.sv" rtl/bry_fec_pkg.sv || fail "rtl/bry_fec_pkg.sv is stale"
+echo "checking $rtl_dir/bry_fec_pkg.sv against its generator"
+python3 "$rtl_dir/gen/gen_fec_pkg.py" "$build/bry_fec_pkg.sv" > /dev/null || fail "generator failed"
+cmp -s "$build/bry_fec_pkg.sv" "$rtl_dir/bry_fec_pkg.sv" || fail "bry_fec_pkg.sv is stale"
 
 # Write the flit files
 echo "writing flits with seed $seed"

@@ -4,6 +4,7 @@ set -u
 
 build=$(realpath -m "${1:-build/unit/reorder}")
 root=$(cd "$(dirname "$0")/../../.." && pwd)
+rtl=$(realpath -m "${RTL_DIR:-$root/rtl}")
 cd "$root"
 
 fail() {
@@ -13,11 +14,11 @@ fail() {
 }
 
 # Refuse to pass without the unit
-if [ ! -f rtl/bry_reorder.sv ]; then
-  fail "error: rtl/bry_reorder.sv does not exist, so bry_reorder has not been tested"
+if [ ! -f "$rtl/bry_reorder.sv" ]; then
+  fail "error: $rtl/bry_reorder.sv does not exist, so bry_reorder has not been tested"
 fi
 
-sources=(rtl/bry_pkg.sv rtl/if/*.sv rtl/prim/*.sv rtl/bry_reorder*.sv)
+sources=("$rtl/bry_pkg.sv" "$rtl"/if/*.sv "$rtl"/prim/*.sv "$rtl"/bry_reorder*.sv)
 [ -f dv/sva/bry_reorder_sva.sv ] && sources+=(dv/sva/bry_reorder_sva.sv)
 sources+=(dv/unit/reorder/bry_reorder_tb.sv)
 
