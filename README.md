@@ -89,11 +89,32 @@ are installed into `build/venv` by the Makefile.
 
 ## Results
 
+Figures from the two-instance testbench, with the channel's one-way delay set
+so that the measured ack loop is 191 cycles against the modeled 192.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| R data, 16-beat reads, one direction | at least 104 B/cycle | not yet measured | `make test TEST=rd_stream SEED=3` |
-| R plus W data, 50/50 mix, each direction | at least 96 B/cycle | not yet measured | `make test TEST=mix_bidir` |
+| R data, 16-beat reads, one direction, 20,000 cycles | at least 104 B/cycle | 116.36 B/cycle | `make test TEST=rd_stream SEED=3` |
+| R plus W data, 50/50 mix, each direction | at least 96 B/cycle | 114.16 B/cycle each way | `make test TEST=mix_bidir SEED=1` |
+| `replay_storm`, share of the error-free figure | at least 97% | 90.7% (105.54 B/cycle), 0 lost, 0 duplicated, 0 reordered | `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100` |
+| Ack loop | 192 cycles modeled | 191 cycles | `make test TEST=rd_stream SEED=3` |
+| Murphi models | pass, under 5 minutes each | 4 runs pass, 7 s to 122 s | `make model` |
+| Handshake proofs of `bry_axi_sub`, `bry_axi_mgr` | pass | pass (unbounded, and RLAST/WLAST bounded at depth 13 and 20) | `make formal PROOF=axi_sub_handshake`, `make formal PROOF=axi_mgr_handshake` |
 
 ## Known issues
 
-See the list at the end of this file.
+Each entry is a failing test, a missed target, a check that does not run or a
+feature not yet built.
+
+| Item | Status and reason |
+|---|---|
+| `replay_storm` target | 90.7% of the error-free figure against a target of 97% (`make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100`). No transaction is lost, duplicated or reordered. The test stays in the regression as a known failure. The cause has not been analysed yet. |
+| Lost-flit release delay | The `lost_flit` test is not written, so the 192 + 24 cycle bound is not measured. |
+| Error corner cases | Directed top-level tests for a NAK at sequence wrap, a corrupted resend, an ack carried only in a corrupted flit, the last DATA flit before idle lost, two consecutive lost flits, three bad flits below `RETRAIN_THRESH`, retraining during a selective resend, the `replay_storm` variant with 4-beat reads and the quiet time after reset (DR18) are not written. The Murphi models and the `reorder_unit` testbench cover some of these cases at unit or model level. |
+| Two-instance proofs | `seq_order`, `credit_bound` and `resp_bound` (`make formal`) do not get past Yosys model preparation within the time tried, so they fail. The handshake proofs of `bry_axi_sub` and `bry_axi_mgr` pass. `make formal` is not yet part of CI. |
+| Coverage | `make coverage` does not exist yet, so line, branch and cover-point figures are not measured. |
+| Mutant M03 | Survives its test (`rand_traffic 5`). Killing it needs a full resend that a cumulative ack overtakes, with a check that every resent sequence number lies in a NAK'd or full-resend range. It is left out of `dv/mutants/ci.list` until that test exists, and `ALL=1 bash dv/mutants/run.sh` still runs it. |
+| Mutants M21, M25 | Waived in `dv/mutants/known.list` as equivalent by reasoning (reset values that no output can observe). Neither was proved with eqy or mcy. |
+| Shallow arrays | The W staging of `bry_axi_sub` (8 beats of 1,152 bits) and other arrays too shallow for a macro are built from flops behind the RAM wrapper. |
+| Layout | `make pnr` has not been run. |
+| Verilator `$past` | In a bound checker, `$past` of a combinational net returned stale values with Verilator 5.052, so the checkers keep their own history in flops. |
