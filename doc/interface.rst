@@ -333,7 +333,7 @@ traffic towards the packer. These depths decide when READY falls at a port.
 ==========================  ========  ====================================
 Staging                     Depth     Port effect
 ==========================  ========  ====================================
-W, in ``bry_axi_sub``       8 beats   ``s_axi_wready`` falls when full
+W, in ``bry_axi_sub``       64 beats  ``s_axi_wready`` falls when full
 AW and AR, ``bry_axi_sub``  4 each    ``s_axi_awready``, ``s_axi_arready``
 R, in ``bry_axi_mgr``       64 beats  ``m_axi_rready`` falls when full
 B, in ``bry_axi_mgr``       4         ``m_axi_bready`` falls when full

@@ -12,6 +12,11 @@ export SDC_FILE = $(BRY_ROOT)/syn/bry_top.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+
+# Keep the units as separate modules. The -noabc flag only skips the quick
+# ABC pass inside synth, and the flow still maps the cells with ABC, which
+# stalls on the flattened design but finishes module by module.
+export SYNTH_HIERARCHICAL ?= 1
 export ADDER_MAP_FILE :=
 
 # Macros behind the RAM wrappers

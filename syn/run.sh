@@ -6,11 +6,14 @@ cd "$(dirname "$0")/.."
 step=${1:-synth}
 work=$(realpath -m "${2:-build/syn}")
 : "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
+
+# Keep ABC from hanging on a long TMPDIR or a dumb terminal
 export TMPDIR=/tmp
+[ "${TERM:-dumb}" != dumb ] || export TERM=xterm
 
 mkdir -p "$work"
 flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$PWD/syn/config.mk" WORK_HOME="$work"
-      FLOW_VARIANT=bry NUM_CORES="$(nproc)")
+      FLOW_VARIANT=bry NUM_CORES="${NUM_CORES:-4}")
 
 if [ "$step" = pnr ]; then
   echo "pnr: running the flow to a routed design"
