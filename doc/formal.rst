@@ -71,13 +71,13 @@ credit pool, a response that waits half the bound). A cover that is not
 reached fails the proof, so a vacuous proof cannot pass.
 
 The run times above were measured on an 8-core machine shared with other
-builds, and the cover tasks took 9 s and 12 s. The ``axi_mgr_handshake`` times
-were measured with a ``MaxOutstanding`` parameter added to ``bry_axi_mgr``,
-which the harness needs and the unit does not have yet, so ``run.sh`` reports
-that proof as an error until it does. The link proofs (``seq_order``,
-``credit_bound`` and ``resp_bound``) need the same parameter and have not run
-to a result. Their depths and the response bound are starting values, to be
-confirmed once they run.
+builds, and the cover tasks took 9 s and 12 s. ``make formal
+PROOF=axi_mgr_handshake`` also passes on the committed ``bry_axi_mgr`` (45 s
+prove, 275 s for the WLAST depth, 20 s cover). The link proofs (``seq_order``,
+``credit_bound`` and ``resp_bound``) have not run to a result, because Yosys
+did not finish preparing the two-instance model in the time tried, so
+``run.sh`` reports them as failures. Their depths and the response bound are
+starting values, to be confirmed once they run.
 
 Unit harnesses
 --------------

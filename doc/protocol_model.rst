@@ -9,8 +9,7 @@ link-state handshake, retrain and peer reset. ``model/bry_pipe.m`` describes one
 direction cycle by cycle: the replay unit with its free list, sequence map,
 one-port replay SRAM and write-holding register, a fixed-delay channel, and the
 reorder unit with its 1R1W buffer and release engine. Both are checked with
-Rumur. This page says what each model contains, what it leaves out, what it
-found, and which rules it fixes for the RTL.
+Rumur.
 
 Running the models
 ------------------
