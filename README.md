@@ -99,9 +99,9 @@ so that the measured ack loop is 191 cycles against the modeled 192.
 | `replay_storm`, share of the error-free figure | at least 97% | 90.7% (105.54 B/cycle), 0 lost, 0 duplicated, 0 reordered | `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100` |
 | Ack loop | 192 cycles modeled | 191 cycles | `make test TEST=rd_stream SEED=3` |
 | Murphi models | pass, under 5 minutes each | 4 runs pass, 7 s to 122 s | `make model` |
-| Synthesis, slow corner (WC), 3.125 ns | no negative slack | worst setup slack +467.1 ps, TNS 0 | `make synth` |
-| Cells and area after synthesis | none stated | 443,441 cells, 125,362 um^2 | `make synth` |
-| Macros | every array over 4,096 bits | 4 fakeram7_256x256, 176 fakeregfile_128x64, 20 fakeregfile_64x64 | `make synth` |
+| Synthesis, slow corner (WC), 3.125 ns | no negative slack | worst setup slack +212.0 ps (W staging macro enable in `bry_axi_sub`), TNS 0 | `make synth` |
+| Cells and area after synthesis | none stated | 393,784 cells, 122,140 um^2 | `make synth` |
+| Macros | every array over 4,096 bits | 4 fakeram7_256x256, 176 fakeregfile_128x64, 38 fakeregfile_64x64 | `make synth` |
 | Handshake proofs of `bry_axi_sub`, `bry_axi_mgr` | pass | pass (unbounded, and RLAST/WLAST bounded at depth 13 and 20) | `make formal PROOF=axi_sub_handshake`, `make formal PROOF=axi_mgr_handshake` |
 
 ## Known issues
@@ -118,6 +118,6 @@ feature not yet built.
 | Coverage | `make coverage` does not exist yet, so line, branch and cover-point figures are not measured. |
 | Mutant M03 | Survives its test (`rand_traffic 5`). Killing it needs a full resend that a cumulative ack overtakes, with a check that every resent sequence number lies in a NAK'd or full-resend range. It is left out of `dv/mutants/ci.list` until that test exists, and `ALL=1 bash dv/mutants/run.sh` still runs it. |
 | Mutants M21, M25 | Waived in `dv/mutants/known.list` as equivalent by reasoning (reset values that no output can observe). Neither was proved with eqy or mcy. |
-| Synthesis figures | Measured before the W staging of `bry_axi_sub` grew from 8 to 64 beats so that it maps onto macros. That run built the staging (9,216 bits) from flops. The figures above have not been remeasured since. The netlist also has 157 slew and 62 capacitance violations, because it is not buffered before placement, and hold timing at the fast corner has not been checked. |
+| Synthesis limits | The synthesized netlist has 211 slew and 64 capacitance violations, because it is not buffered before placement. Hold timing at the fast corner has not been checked. |
 | Layout | `make pnr` has not been run. |
 | Verilator `$past` | In a bound checker, `$past` of a combinational net returned stale values with Verilator 5.052, so the checkers keep their own history in flops. |
