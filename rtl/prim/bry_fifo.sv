@@ -1,8 +1,8 @@
 // First-word fall-through FIFO on a 1R1W RAM
 
 module bry_fifo #(
-    parameter int unsigned Width = 64,
-    parameter int unsigned Depth = 8,
+    parameter  int unsigned Width  = 64,
+    parameter  int unsigned Depth  = 8,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
     input  logic              clk,
@@ -10,10 +10,10 @@ module bry_fifo #(
     input  logic              clear,
     input  logic              in_valid,
     output logic              in_ready,
-    input  logic [Width-1:0]  in_data,
+    input  logic [ Width-1:0] in_data,
     output logic              out_valid,
     input  logic              out_ready,
-    output logic [Width-1:0]  out_data,
+    output logic [ Width-1:0] out_data,
     output logic [CountW-1:0] count
 );
 
@@ -33,18 +33,21 @@ module bry_fifo #(
   logic ram_wr;
   logic ram_rd;
   logic [1:0] pf_after_pop;
+  logic pf_room;
 
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
   assign pf_after_pop = pf_count - {1'b0, pop};
 
+  // Count the prefetch slots left after this cycle's pop and arrival
+  assign pf_room = ({1'b0, pf_after_pop} + {2'b0, rd_inflight} < 3'd2);
+
   // Write straight into the prefetch stage when nothing older is in the RAM.
   // The bypass may land together with a RAM read in flight, behind it, so an
   // entry never waits in the RAM while the prefetch stage has room.
-  assign bypass = push && (ram_count == '0) &&
-      ({1'b0, pf_after_pop} + {2'b0, rd_inflight} < 3'd2);
+  assign bypass = push && (ram_count == '0) && pf_room;
   assign ram_wr = push && !bypass;
-  assign ram_rd = (ram_count != '0) && ({1'b0, pf_after_pop} + {2'b0, rd_inflight} < 3'd2);
+  assign ram_rd = (ram_count != '0) && pf_room;
 
   assign count = ram_count + CountW'(pf_count) + CountW'(rd_inflight);
   assign in_ready = rst_n && (count < CountW'(Depth));

@@ -1,8 +1,8 @@
 // One-read one-write RAM wrapper
 
 module bry_ram_1r1w #(
-    parameter int unsigned Depth = 64,
-    parameter int unsigned Width = 64,
+    parameter  int unsigned Depth = 64,
+    parameter  int unsigned Width = 64,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk,
@@ -28,6 +28,14 @@ module bry_ram_1r1w #(
   localparam bit UseFlops = (Bits <= 4096);
 `endif
 
+`ifdef BRY_ASAP7_MACROS
+  // Refuse an array over 4,096 bits that no macro tiling fits, rather than
+  // building it from flops
+  if ((Bits > 4096) && !UseTiles) begin : g_no_tiling
+    $error("bry RAM wrapper: %0d x %0d bits has no macro tiling", Depth, Width);
+  end
+`endif
+
   if (UseTiles) begin : g_tiles
     // Map onto 64-bit fakeregfile tiles, 128 rows deep where the depth allows
     localparam int unsigned TileDepth = (Depth % 128 == 0) ? 128 : 64;
@@ -44,8 +52,8 @@ module bry_ram_1r1w #(
     assign wr_data_pad = {{(Cols * TileW - Width) {1'b0}}, wr_data};
 
     for (genvar b = 0; b < Banks; b++) begin : g_bank
-      logic             bank_wr;
-      logic             bank_rd;
+      logic                  bank_wr;
+      logic                  bank_rd;
       logic [Cols*TileW-1:0] bank_rd_data;
 
       if (Banks > 1) begin : g_sel

@@ -1,8 +1,8 @@
 // One-port RAM wrapper
 
 module bry_ram_1rw #(
-    parameter int unsigned Depth = 256,
-    parameter int unsigned Width = 1024,
+    parameter  int unsigned Depth = 256,
+    parameter  int unsigned Width = 1024,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk,
@@ -25,6 +25,14 @@ module bry_ram_1rw #(
   localparam bit UseFlops = !UseTiles;
 `else
   localparam bit UseFlops = (Bits <= 4096);
+`endif
+
+`ifdef BRY_ASAP7_MACROS
+  // Refuse an array over 4,096 bits that no macro tiling fits, rather than
+  // building it from flops
+  if ((Bits > 4096) && !UseTiles) begin : g_no_tiling
+    $error("bry RAM wrapper: %0d x %0d bits has no macro tiling", Depth, Width);
+  end
 `endif
 
   if (UseTiles) begin : g_tiles
