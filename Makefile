@@ -7,6 +7,7 @@ SEED     ?= 1
 FLIT_ERR ?= 0
 BYTE_ERR ?= 0
 PROOF    ?=
+DEPTH    ?=
 JOBS     ?= $(shell nproc)
 
 RTL_F    := rtl/bry.f
@@ -14,7 +15,7 @@ TB_F     := dv/tb/bry_tb.f
 SVA_F    := dv/sva/bry_sva.f
 VENV     := $(BUILD)/venv
 PYTHON   := $(VENV)/bin/python3
-TB_DIR   := $(BUILD)/tb
+TB_DIR   := $(BUILD)/tb$(if $(DEPTH),_d$(DEPTH))
 TB_BIN   := $(TB_DIR)/Vbry_tb_top
 RTL_SRC  := $(shell sed -e 's/\#.*//' $(RTL_F) 2>/dev/null)
 TB_SRC   := $(wildcard dv/tb/*.sv dv/tests/*.svh dv/sva/*.sv)
@@ -23,7 +24,7 @@ TB_SRC   := $(wildcard dv/tb/*.sv dv/tests/*.svh dv/sva/*.sv)
 # each unit uses only some of them.
 LINT     := verilator --lint-only -Wall -Wno-UNUSEDPARAM rtl/bry_lint.vlt
 VFLAGS   := --binary --timing --assert -Wno-fatal -x-initial unique -x-assign unique \
-            --build-jobs $(JOBS) -O2 -CFLAGS -O1
+            --build-jobs $(JOBS) -O2 -CFLAGS -O1 $(if $(DEPTH),-GLinkDepth=$(DEPTH))
 
 .PHONY: all lint elab test model formal mutants synth pnr venv clean
 
@@ -61,8 +62,10 @@ $(TB_BIN): $(RTL_SRC) $(TB_SRC) $(RTL_F) $(TB_F) $(SVA_F)
 	verilator $(VFLAGS) -f $(RTL_F) -f $(SVA_F) -f $(TB_F) --top-module bry_tb_top -Mdir $(TB_DIR) \
 	  -o Vbry_tb_top > $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
 
+# DEPTH overrides the replay and reorder depths of both instances, in a
+# simulator and log folder of its own
 test: venv $(TB_BIN)
-	PYTHON=$(PYTHON) BUILD=$(BUILD) bash dv/regress.sh "$(TEST)" $(SEED) $(FLIT_ERR) $(BYTE_ERR)
+	PYTHON=$(PYTHON) BUILD=$(if $(DEPTH),$(TB_DIR),$(BUILD)) bash dv/regress.sh "$(TEST)" $(SEED) $(FLIT_ERR) $(BYTE_ERR)
 
 model:
 	bash model/run.sh

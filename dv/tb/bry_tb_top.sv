@@ -1,6 +1,8 @@
 // Two-instance testbench
 
-module bry_tb_top;
+module bry_tb_top #(
+    parameter int unsigned LinkDepth = 128
+);
   import bry_tb_pkg::*;
 
   // Memory content salts, the model's SALT table
@@ -217,7 +219,10 @@ module bry_tb_top;
   logic [47:0] ba_hdr;
 
   // Instance A
-  bry_top u_a (
+  bry_top #(
+      .ReplayDepth (LinkDepth),
+      .ReorderDepth(LinkDepth)
+  ) u_a (
       .clk           (clk),
       .rst_n         (rst_n_a),
       .s_axi_awvalid (a_s_awvalid),
@@ -429,7 +434,10 @@ module bry_tb_top;
   );
 
   // Instance B
-  bry_top u_b (
+  bry_top #(
+      .ReplayDepth (LinkDepth),
+      .ReorderDepth(LinkDepth)
+  ) u_b (
       .clk           (clk),
       .rst_n         (rst_n_b),
       .s_axi_awvalid (b_s_awvalid),
