@@ -320,23 +320,4 @@ module bry_axi_mgr #(
     end
   end
 
-`ifndef SYNTHESIS
-  // Keep the internal lists within bounds
-  a_len_room :
-  assert property (@(posedge clk) disable iff (!rst_n) len_push |-> len_in_ready);
-  a_r_room :
-  assert property (@(posedge clk) disable iff (!rst_n) r_push |-> !r_full);
-  a_r_count :
-  assert property (@(posedge clk) disable iff (!rst_n) r_count <= ($clog2(
-      RStageDepth + 1
-  ))'(RStageDepth));
-  a_b_count :
-  assert property (@(posedge clk) disable iff (!rst_n) b_count <= ($clog2(
-      BStageDepth + 1
-  ))'(BStageDepth));
-  a_owed_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (reads_owed_q < OwedW'(2 * MaxOutstanding)) && (writes_owed_q < OwedW'(2 * MaxOutstanding)));
-`endif
-
 endmodule

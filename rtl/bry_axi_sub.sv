@@ -244,10 +244,4 @@ module bry_axi_sub #(
 
   assign evt.illegal_burst = illegal_pulse_q;
 
-`ifndef SYNTHESIS
-  // Owed pulses stay below the counter range
-  a_owed_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) illegal_owed_q < OwedW'(2 * MaxOutstanding));
-`endif
-
 endmodule

@@ -218,24 +218,4 @@ module bry_axi_sub_order
     end
   end
 
-`ifndef SYNTHESIS
-  // Check table invariants
-  a_match_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rx_match));
-  a_engine_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) engine_busy_q |-> $onehot(
-      engine_sel_q & valid_q & local_q & head & ready_mask
-  ));
-  a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !full && free_any);
-  a_one_head_per_id :
-  assert property (@(posedge clk) disable iff (!rst_n) engine_busy_q |-> $onehot(
-      valid_q & head & engine_id_eq
-  ));
-  // A receive head belongs to a remote entry that may answer
-  a_rx_known_id :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-      rx_valid |-> |(valid_q & ~local_q & ready_mask & rx_id_eq));
-`endif
-
 endmodule

@@ -133,11 +133,4 @@ module bry_axi_sub_rtab
   assign rresp = presented.side.resp;
   assign rlast = presented.side.last;
 
-`ifndef SYNTHESIS
-  // RLAST of a remote beat agrees with the beat count
-  a_rx_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      r_rx.valid && r_rx.ready |-> r_rx.side.last == rx_last);
-`endif
-
 endmodule

@@ -88,10 +88,4 @@ module bry_axi_sub_wstage
     end
   end
 
-`ifndef SYNTHESIS
-  // Pop only a presented beat
-  a_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) w_stage.pop |-> w_stage.valid[0]);
-`endif
-
 endmodule

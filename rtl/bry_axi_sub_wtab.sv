@@ -142,14 +142,4 @@ module bry_axi_sub_wtab
   assign bid = presented.id;
   assign bresp = presented.resp;
 
-`ifndef SYNTHESIS
-  // The W order queue never overflows
-  a_order_room :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> order_in_ready);
-  // W bursts belong to a live entry whose WLAST is still due
-  a_w_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      order_valid |-> valid[order_index] && !wlast_seen_q[order_index]);
-`endif
-
 endmodule

@@ -7,3 +7,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bry_peer_if.sv" -match "*'hdr'*"
 // bry_axi_mgr drives WLAST from the AW length, and its bound checker compares
 // the two, so the flag carried with each W beat is not used by the logic.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bry_w_if.sv" -match "*'last'*"
+
+// bry_axi_mgr keeps these for its bound checker, which bounds the lists with them.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_axi_mgr.sv" -match "*'len_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_axi_mgr.sv" -match "*'r_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_axi_mgr.sv" -match "*'b_count'*"

@@ -247,10 +247,4 @@ module bry_protect_rx
     end
   end
 
-`ifndef SYNTHESIS
-  // A flit never ends in the cycle after a whole flit, so row 1 never meets the next check
-  a_rows_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(check_valid && row1_pending));
-`endif
-
 endmodule

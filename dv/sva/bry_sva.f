@@ -6,3 +6,12 @@ dv/sva/bry_unpack_sva.sv
 dv/sva/bry_lsm_sva.sv
 dv/sva/bry_replay_sva.sv
 dv/sva/bry_reorder_sva.sv
+dv/sva/bry_fifo_sva.sv
+dv/sva/bry_skid_sva.sv
+dv/sva/bry_axi_sub_owed_sva.sv
+dv/sva/bry_axi_sub_order_sva.sv
+dv/sva/bry_axi_sub_rtab_sva.sv
+dv/sva/bry_axi_sub_wtab_sva.sv
+dv/sva/bry_axi_sub_wstage_sva.sv
+dv/sva/bry_axi_mgr_bounds_sva.sv
+dv/sva/bry_protect_rx_sva.sv

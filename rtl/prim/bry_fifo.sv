@@ -114,15 +114,4 @@ module bry_fifo #(
     pf_data[1] <= next1;
   end
 
-`ifndef SYNTHESIS
-  // Check occupancy bounds
-  a_pf_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) pf_count <= 2'd2);
-  a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= CountW'(Depth));
-  a_no_bubble :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-      out_valid && out_ready && count >= CountW'(2) |=> out_valid);
-`endif
-
 endmodule

@@ -57,13 +57,4 @@ module bry_skid #(
     end
   end
 
-`ifndef SYNTHESIS
-  // Hold output until taken
-  a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-      out_valid && !out_ready |=> out_valid && $stable(
-      out_data
-  ));
-`endif
-
 endmodule

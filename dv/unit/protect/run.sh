@@ -63,7 +63,7 @@ verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module bry_protect \
 echo "building testbench"
 verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
   --top-module bry_protect_tb -Mdir "$build/obj" -o Vbry_protect_tb \
-  "${rtl[@]}" dv/sva/bry_protect_sva.sv dv/unit/protect/bry_protect_tb.sv \
+  "${rtl[@]}" dv/sva/bry_protect_sva.sv dv/sva/bry_protect_rx_sva.sv dv/unit/protect/bry_protect_tb.sv \
   > "$build/build.log" 2>&1 || { tail -30 "$build/build.log"; fail "build failed"; }
 
 # Run
