@@ -15,3 +15,8 @@ dv/sva/bry_axi_sub_wtab_sva.sv
 dv/sva/bry_axi_sub_wstage_sva.sv
 dv/sva/bry_axi_mgr_bounds_sva.sv
 dv/sva/bry_protect_rx_sva.sv
+dv/sva/bry_replay_cov.sv
+dv/sva/bry_lsm_cov.sv
+dv/sva/bry_pack_cov.sv
+dv/sva/bry_axi_sub_cov.sv
+dv/sva/bry_protect_cov.sv

@@ -1,0 +1,87 @@
+// Replay cover points
+
+module bry_replay_cov #(
+    parameter int unsigned SeqW = 10,
+    parameter int unsigned ReplayDepth = 128
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic            clear,
+    input logic            nak_act,
+    input logic            peer_single,
+    input logic [SeqW-1:0] peer_nak_seq,
+    input logic [SeqW-1:0] peer_ack,
+    input logic            fire_full,
+    input logic            full_retrain_q,
+    input logic            take_resend,
+    input logic [SeqW-1:0] held_span,
+    input logic            resend_on,
+    input logic            retrain_req
+);
+
+  // Remember the last NAK acted on
+  logic            last_nak_valid_q;
+  logic [SeqW-1:0] last_nak_seq_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      last_nak_valid_q <= 1'b0;
+      last_nak_seq_q   <= '0;
+    end else if (nak_act) begin
+      last_nak_valid_q <= 1'b1;
+      last_nak_seq_q   <= peer_nak_seq;
+    end
+  end
+
+  // NAK modes
+  c_nak_single :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_act && peer_single);
+  c_nak_range :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_act && !peer_single);
+
+  // The NAK'd run touches the sequence wrap
+  c_nak_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      nak_act && ((peer_nak_seq == '1) || (peer_nak_seq == '0) ||
+      (!peer_single && (peer_ack < peer_nak_seq))));
+
+  // A resend that was itself lost is NAK'd and acted on again
+  c_resend_lost :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      nak_act && last_nak_valid_q && (peer_nak_seq == last_nak_seq_q));
+
+  // Full resends
+  c_full_resend_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) fire_full && !full_retrain_q);
+  c_full_resend_retrain :
+  cover property (@(posedge clk) disable iff (!rst_n) fire_full && full_retrain_q);
+
+  // More flits held than the far reorder buffer takes, so the far side drops and catches up
+  c_resend_catch_up :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      take_resend && (held_span > SeqW'(ReplayDepth)));
+
+  // A retrain while a selective resend runs
+  c_retrain_in_resend :
+  cover property (@(posedge clk) disable iff (!rst_n) resend_on && retrain_req);
+
+endmodule
+
+bind bry_replay bry_replay_cov #(
+    .SeqW       (SeqW),
+    .ReplayDepth(ReplayDepth)
+) u_replay_cov (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .clear         (link.clear),
+    .nak_act       (nak_act),
+    .peer_single   (peer_single),
+    .peer_nak_seq  (peer_nak_seq),
+    .peer_ack      (peer_ack),
+    .fire_full     (fire_full),
+    .full_retrain_q(full_retrain_q),
+    .take_resend   (take_resend),
+    .held_span     (held_span),
+    .resend_on     (resend_on),
+    .retrain_req   (retrain_req)
+);
