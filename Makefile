@@ -18,14 +18,18 @@ TB_DIR   := $(BUILD)/tb
 TB_BIN   := $(TB_DIR)/Vbry_tb_top
 RTL_SRC  := $(shell sed -e 's/\#.*//' $(RTL_F) 2>/dev/null)
 TB_SRC   := $(wildcard dv/tb/*.sv dv/tests/*.svh dv/sva/*.sv)
+COV_VLT  := dv/coverage.vlt
 
 # Lint flags. UNUSEDPARAM: package constants are shared by every unit, and
 # each unit uses only some of them.
 LINT     := verilator --lint-only -Wall -Wno-UNUSEDPARAM rtl/bry_lint.vlt
 VFLAGS   := --binary --timing --assert -Wno-fatal -x-initial unique -x-assign unique \
             --build-jobs $(JOBS) -O2 -CFLAGS -O1
+# The regression simulator counts line, branch and cover points, so make coverage only merges
+# the data that make test leaves.
+COV_FLAGS := --coverage-line --coverage-user $(COV_VLT)
 
-.PHONY: all lint elab test model formal mutants synth pnr venv clean
+.PHONY: all lint elab test coverage model formal mutants synth pnr venv clean
 
 all: lint elab test
 
@@ -56,13 +60,16 @@ elab:
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab.log syn/elab.ys
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
-$(TB_BIN): $(RTL_SRC) $(TB_SRC) $(RTL_F) $(TB_F) $(SVA_F)
+$(TB_BIN): $(RTL_SRC) $(TB_SRC) $(RTL_F) $(TB_F) $(SVA_F) $(COV_VLT)
 	@mkdir -p $(TB_DIR)
-	verilator $(VFLAGS) -f $(RTL_F) -f $(SVA_F) -f $(TB_F) --top-module bry_tb_top -Mdir $(TB_DIR) \
+	verilator $(VFLAGS) $(COV_FLAGS) -f $(RTL_F) -f $(SVA_F) -f $(TB_F) --top-module bry_tb_top -Mdir $(TB_DIR) \
 	  -o Vbry_tb_top > $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
 
 test: venv $(TB_BIN)
 	PYTHON=$(PYTHON) BUILD=$(BUILD) bash dv/regress.sh "$(TEST)" $(SEED) $(FLIT_ERR) $(BYTE_ERR)
+
+coverage:
+	bash dv/coverage.sh $(BUILD)
 
 model:
 	bash model/run.sh

@@ -59,8 +59,10 @@ if [ ! -x "$sim" ]; then
     exit 1
 fi
 log=$case_dir/sim.log
+rm -f "$case_dir/coverage.dat"
 "$sim" +TEST="$test_name" +SEED="$seed" +FLIT_ERR="$flit_err" +BYTE_ERR="$byte_err" \
-    +CASE="$case_dir" $dump_arg $ref_arg ${SIM_ARGS:-} +verilator+rand+reset+2 +verilator+seed+"$seed" 2>&1 | tee "$log"
+    +CASE="$case_dir" $dump_arg $ref_arg ${SIM_ARGS:-} +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +verilator+coverage+file+"$case_dir/coverage.dat" 2>&1 | tee "$log"
 
 # Check the dumped flits with the FEC and CRC reference
 if [ -n "$dump_arg" ]; then

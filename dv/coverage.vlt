@@ -1,0 +1,3 @@
+`verilator_config
+
+// Coverage exclusions. Each entry carries its reason on the line above it.

@@ -1,0 +1,131 @@
+#!/usr/bin/env python3
+"""Line, branch and cover point report from verilator_coverage output."""
+
+import re
+import sys
+from collections import defaultdict
+
+LINE_TARGET = 90.0
+BRANCH_TARGET = 90.0
+
+
+def read_info(path):
+    """Sum lcov line and branch records per RTL source file."""
+    files = defaultdict(lambda: [0, 0, 0, 0])
+    source = None
+    with open(path) as info:
+        for raw in info:
+            line = raw.strip()
+            if line.startswith("SF:"):
+                name = line[3:]
+                source = name[name.index("rtl/"):] if "rtl/" in name else None
+            elif source is None or not line:
+                continue
+            elif line.startswith("DA:"):
+                count = int(line[3:].split(",")[1])
+                files[source][0] += 1
+                files[source][1] += count > 0
+            elif line.startswith("BRDA:"):
+                count = line[5:].split(",")[3]
+                files[source][2] += 1
+                files[source][3] += count not in ("-", "0")
+            elif re.match(r"(TN|FN|FNDA|FNF|FNH|LF|LH|BRF|BRH|end_of_record)\b", line):
+                continue
+            else:
+                sys.exit(f"coverage_report: unparsed line in {path}: {line}")
+    return files
+
+
+def read_points(path):
+    """Sum cover property and covergroup bin counts by name.
+
+    Verilator already folds the two link-layer instances into one point.
+    """
+    points = defaultdict(int)
+    record = re.compile(r"^C '(.*)' (\d+)$")
+    with open(path, encoding="latin-1") as data:
+        for raw in data:
+            raw = raw.rstrip("\n")
+            if raw.startswith("#") or not raw:
+                continue
+            match = record.match(raw)
+            if not match:
+                sys.exit(f"coverage_report: unparsed line in {path}: {raw}")
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+            kind = fields.get("t")
+            if kind == "user":
+                name = fields["page"].split("/", 1)[1] + "." + fields["o"]
+            elif kind == "covergroup":
+                name = fields["page"].split("/", 1)[1] + "." + fields["h"]
+            else:
+                continue
+            points[name] += int(match.group(2))
+    return points
+
+
+def rtl_sources(path="rtl/bry.f"):
+    """List the RTL files of the file list."""
+    with open(path) as flist:
+        names = [line.split("#")[0].strip() for line in flist]
+    return [name for name in names if name.endswith(".sv")]
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def main():
+    dat, info = sys.argv[1], sys.argv[2]
+    files = read_info(info)
+    points = read_points(dat)
+    ok = True
+
+    # Report lines and branches per file
+    print(f"{'file':40} {'lines':>13} {'branches':>13}")
+    totals = [0, 0, 0, 0]
+    for name in sorted(files):
+        lines, lines_hit, branches, branches_hit = files[name]
+        totals = [a + b for a, b in zip(totals, files[name])]
+        print(f"{name:40} {lines_hit:5}/{lines:<5} {percent(lines_hit, lines):5.1f}%"
+              f" {branches_hit:5}/{branches:<5} {percent(branches_hit, branches):5.1f}%")
+    # Name the modules that Verilator gave no point, such as those of continuous assignments only
+    bare = [name for name in rtl_sources()
+            if name not in files and "/if/" not in name and not name.endswith("_pkg.sv")]
+    if bare:
+        print("no line or branch point in " + ", ".join(bare))
+    line_pct = percent(totals[1], totals[0])
+    branch_pct = percent(totals[3], totals[2])
+    print(f"{'total':40} {totals[1]:5}/{totals[0]:<5} {line_pct:5.1f}%"
+          f" {totals[3]:5}/{totals[2]:<5} {branch_pct:5.1f}%")
+    if not files:
+        print("coverage_report: no RTL file in the coverage data")
+        ok = False
+    if line_pct < LINE_TARGET:
+        print(f"coverage_report: line coverage {line_pct:.1f}% is below {LINE_TARGET}%")
+        ok = False
+    if branch_pct < BRANCH_TARGET:
+        print(f"coverage_report: branch coverage {branch_pct:.1f}% is below {BRANCH_TARGET}%")
+        ok = False
+
+    # Report every cover point
+    print()
+    print(f"{'cover point':50} {'hits':>10}")
+    missed = []
+    for name in sorted(points):
+        count = points[name]
+        print(f"{name:50} {count:10}")
+        if count == 0:
+            missed.append(name)
+    print(f"cover points: {len(points) - len(missed)} hit, {len(missed)} missed")
+    if not points:
+        print("coverage_report: no cover point in the coverage data")
+        ok = False
+    for name in missed:
+        print(f"coverage_report: cover point {name} was never hit")
+    if missed:
+        ok = False
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
