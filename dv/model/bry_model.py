@@ -651,6 +651,37 @@ def gen_none(model, rng):
     pass
 
 
+# Loss recovery cases: reads from A at the rd_stream rate, so B sends a
+# saturated stream of R flits
+
+
+def stream_reads(model, count, length):
+    side = model.sides["a"]
+    base = 0x0000_1000_0000
+    for index in range(count):
+        side.read(index % 16, base + index * 2048, length, 7, INCR)
+
+
+def gen_loss_stream(model, rng):
+    stream_reads(model, 400, 15)
+
+
+def gen_double_loss(model, rng):
+    stream_reads(model, 500, 15)
+
+
+def gen_nak_wrap(model, rng):
+    stream_reads(model, 340, 15)
+
+
+def gen_replay_storm_4beat(model, rng):
+    stream_reads(model, 7000, 3)
+
+
+def gen_tail_loss(model, rng):
+    stream_reads(model, 8, 15)
+
+
 GENERATORS = {
     "rd_stream": gen_rd_stream,
     "replay_storm": gen_rd_stream,
@@ -669,6 +700,18 @@ GENERATORS = {
     "link_fail": gen_link_fail,
     "held_ready_reset": gen_held_ready_reset,
     "first_cycle": gen_first_cycle,
+    "lost_flit": gen_loss_stream,
+    "double_loss": gen_double_loss,
+    "replay_storm_4beat": gen_replay_storm_4beat,
+    "nak_wrap": gen_nak_wrap,
+    "resend_corrupt": gen_loss_stream,
+    "ack_corrupt": gen_loss_stream,
+    "tail_loss": gen_tail_loss,
+    "two_lost": gen_loss_stream,
+    "bad_burst3": gen_loss_stream,
+    "resend_order": gen_loss_stream,
+    "resend_skip": gen_loss_stream,
+    "replay_timeout_clean": gen_loss_stream,
 }
 
 

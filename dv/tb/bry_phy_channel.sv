@@ -32,6 +32,34 @@ module bry_phy_channel #(
     longint sent;
   } sent_t;
 
+  typedef struct {
+    int seq;
+    int flit_type;
+    bit resend_only;
+    bit drop;
+    int count;
+    int run;
+  } loss_rule_t;
+
+  typedef struct {
+    int seq;
+    longint lost;
+    longint recovered;
+  } recovery_t;
+
+  typedef struct {
+    int nak_seq;
+    bit range;
+    int ack;
+    longint seen;
+  } nak_t;
+
+  localparam int AnySeq = -1;
+  localparam int AnyType = -1;
+  localparam int TypeNull = 0;
+  localparam int TypeData = 1;
+  localparam int Window = 256;
+
   // Settings
   // With 87 cycles each way rd_stream measures an ack loop of 191 cycles (the far instance
   // turns a flit into an ack in 17). The flit period makes 191 the nearest to the modeled 192.
@@ -46,6 +74,40 @@ module bry_phy_channel #(
   int spoil_seq[$];
   int spoil_next = 0;
   int drop_next = 0;
+  loss_rule_t rules[$];
+  int tail_loss = 0;
+  int spoil_ack = -1;
+  int ack_spoiled = -1;
+  int ack_after_spoil = -1;
+  int tail_nulls = 8;
+  bit tail_drop = 0;
+
+  // Resend checks on the wire. A resend may trail the header that freed its flit by the two
+  // instances' pipelines, which the margin covers.
+  bit check_order = 0;
+  bit check_skip = 0;
+  bit check_timeout = 0;
+  int resend_margin = 40;
+  int order_errors = 0;
+  longint resends = 0;
+  longint overtaken = 0;
+  int window_max = 0;
+  int replay_timeout = 1024;
+  longint last_progress = 0;
+  longint full_starts = 0;
+  longint full_gap_min = -1;
+  int run_count = 0;
+  bit in_run = 0;
+  longint run_start = 0;
+
+  // Loss recovery and header records
+  recovery_t recoveries[$];
+  nak_t naks[$];
+  int watch_seq = -1;
+  longint watch_loop = -1;
+  int capture_seq = -1;
+  longint capture_cycle = -1;
+  logic [127:0] captured_slots[$];
 
   // Statistics
   longint cycle = 0;
@@ -109,6 +171,30 @@ module bry_phy_channel #(
   flip_t flips[$];
   sent_t sent[$];
   int next_seq = 0;
+
+  // Sequence history of the current session
+  bit seq_sent[SeqSpace];
+  longint first_sent[SeqSpace];
+  longint freed_at[SeqSpace];
+  bit nak_asked[SeqSpace];
+  longint resent_at[SeqSpace];
+  bit lost_pending[SeqSpace];
+  longint lost_cycle[SeqSpace];
+  int oldest = 0;
+  bit session_live = 0;
+  bit handshake_seen = 0;
+  bit flit_data = 0;
+  int flit_seq = 0;
+  bit capturing = 0;
+  logic [7:0] flit_bytes[256];
+
+  // Last DATA flit in the delay line, for tail loss
+  bit tail_valid = 0;
+  bit tail_lost = 0;
+  int tail_seq = 0;
+  int tail_ptr[2];
+  longint tail_cycle = 0;
+  int nulls_since_data = 0;
 
   // Training
   logic train_req_q = 1'b0;
@@ -182,6 +268,10 @@ module bry_phy_channel #(
     covered = header[23] ? (int'(header[34:25]) + SeqSpace - 1) % SeqSpace : int'(header[22:13]);
     while (sent.size() != 0 && ((covered - sent[0].seq + SeqSpace) % SeqSpace) < SeqSpace / 2) begin
       loop = cycle - sent[0].sent;
+      if (sent[0].seq == watch_seq) begin
+        watch_loop = loop;
+        watch_seq  = -1;
+      end
       if (loop_count == 0 || loop < loop_min) loop_min = loop;
       if (loop > loop_max) loop_max = loop;
       loop_sum += loop;
@@ -198,6 +288,13 @@ module bry_phy_channel #(
           "MEASURE %s: ack loop over %0d flits: min %0d, mean %0.1f, max %0d cycles (one-way delay %0d)",
           Name, loop_count, loop_min, real'(loop_sum) / real'(loop_count), loop_max, delay);
     end
+    if (resends != 0 || recoveries.size() != 0 || check_order) begin
+      $display(
+          "%s: resent %0d, window peak %0d, resend checks %s with %0d errors, %0d frees overtook a resend",
+          Name, resends, window_max, check_order ? "on" : "off", order_errors, overtaken);
+      $display("%s: %0d full resends, the earliest %0d cycles after the last ack progress", Name,
+               full_starts, full_gap_min);
+    end
   endtask
 
   function automatic void clear_loop();
@@ -205,6 +302,279 @@ module bry_phy_channel #(
     loop_sum   = 0;
     loop_min   = 0;
     loop_max   = 0;
+  endfunction
+
+  // Lose the next transmission of a DATA sequence number
+  function automatic void lose_seq(int seq, bit drop = 0);
+    rules.push_back('{seq, TypeData, 0, drop, 1, 1});
+  endfunction
+
+  // Lose the next count resends of a sequence number, or of any one
+  function automatic void lose_resend(int seq, int count, bit drop = 0);
+    rules.push_back('{seq, TypeData, 1, drop, count, 1});
+  endfunction
+
+  // Lose the next count flits of one type
+  function automatic void lose_type(int flit_type, int count, bit drop = 0);
+    rules.push_back('{AnySeq, flit_type, 0, drop, count, 1});
+  endfunction
+
+  // Spoil count consecutive flits, starting with a DATA sequence number
+  function automatic void spoil_run(int seq, int count);
+    rules.push_back('{seq, TypeData, 0, 0, 1, count});
+  endfunction
+
+  function automatic longint recovery_of(int seq);
+    foreach (recoveries[i]) begin
+      if (recoveries[i].seq == seq && recoveries[i].recovered >= 0) begin
+        return recoveries[i].recovered - recoveries[i].lost;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic longint lost_at(int seq);
+    foreach (recoveries[i]) if (recoveries[i].seq == seq) return recoveries[i].lost;
+    return -1;
+  endfunction
+
+  function automatic longint recovered_at(int seq);
+    foreach (recoveries[i]) if (recoveries[i].seq == seq) return recoveries[i].recovered;
+    return -1;
+  endfunction
+
+  function automatic int pending_losses();
+    int count;
+    count = 0;
+    foreach (recoveries[i]) if (recoveries[i].recovered < 0) count++;
+    return count;
+  endfunction
+
+  function automatic void order_error(string message);
+    order_errors++;
+    if (order_errors <= 20) $display("ERROR %0d %s: %s", cycle, Name, message);
+  endfunction
+
+  function automatic int seq_distance(int from, int to);
+    return (to - from + SeqSpace) % SeqSpace;
+  endfunction
+
+  // Forget the sequence history when the session restarts
+  function automatic void new_session();
+    for (int i = 0; i < SeqSpace; i++) begin
+      seq_sent[i] = 0;
+      nak_asked[i] = 0;
+      lost_pending[i] = 0;
+      freed_at[i] = -1;
+    end
+    oldest = 0;
+    in_run = 0;
+    tail_valid = 0;
+    nulls_since_data = 0;
+  endfunction
+
+  // Mark one held flit as freed, and count it when it overtakes a running resend
+  function automatic void free_seq(int seq);
+    if (!seq_sent[seq] || freed_at[seq] >= 0) return;
+    freed_at[seq] = cycle;
+    if (in_run && first_sent[seq] < run_start && resent_at[seq] < run_start) overtaken++;
+  endfunction
+
+  // Frees and resend requests of one header received by the transmitter
+  function automatic void observe_frees(logic [47:0] header);
+    int covered;
+    int nak_seq;
+    int ack;
+    int outstanding;
+    outstanding = seq_distance(oldest, next_seq);
+    ack = int'(header[22:13]);
+    nak_seq = int'(header[34:25]);
+    covered = header[23] ? (nak_seq + SeqSpace - 1) % SeqSpace : ack;
+
+    // Cumulative part
+    if (seq_distance(oldest, (covered + 1) % SeqSpace) <= outstanding) begin
+      if (oldest != (covered + 1) % SeqSpace || outstanding == 0) last_progress = cycle;
+      while (oldest != (covered + 1) % SeqSpace) begin
+        free_seq(oldest);
+        oldest = (oldest + 1) % SeqSpace;
+      end
+    end else if (seq_distance((covered + 1) % SeqSpace, oldest) >= SeqSpace / 2) begin
+      order_error($sformatf(
+                  "ack covers %0d, beyond the last sequence sent %0d",
+                  covered,
+                  (next_seq + SeqSpace - 1) % SeqSpace
+                  ));
+    end
+    if (!header[23]) return;
+
+    // NAK ranges, and the run that a SINGLE NAK acknowledges
+    outstanding = seq_distance(oldest, next_seq);
+    if (seq_distance(
+            oldest, nak_seq
+        ) >= outstanding || seq_distance(
+            nak_seq, ack
+        ) >= outstanding) begin
+      order_error($sformatf(
+                  "NAK %0d %s ack %0d outside the held span %0d to %0d",
+                  nak_seq,
+                  header[24] ? "RANGE" : "SINGLE",
+                  ack,
+                  oldest,
+                  next_seq
+                  ));
+      return;
+    end
+    if (naks.size() == 0 || naks[$].nak_seq != nak_seq || naks[$].range != header[24] ||
+        naks[$].ack != ack) begin
+      naks.push_back('{nak_seq, header[24], ack, cycle});
+    end
+    if (header[24]) begin
+      for (int s = nak_seq; s != (ack + 1) % SeqSpace; s = (s + 1) % SeqSpace) nak_asked[s] = 1;
+    end else begin
+      nak_asked[nak_seq] = 1;
+      for (
+          int s = (nak_seq + 1) % SeqSpace; s != (ack + 1) % SeqSpace; s = (s + 1) % SeqSpace
+      ) begin
+        free_seq(s);
+      end
+    end
+  endfunction
+
+  // Check one DATA flit against what was sent and freed
+  function automatic void check_data(int seq);
+    bit asked;
+    bit held_at_start;
+    if (seq == next_seq) begin
+      seq_sent[seq] = 1;
+      first_sent[seq] = cycle;
+      freed_at[seq] = -1;
+      resent_at[seq] = -1;
+      nak_asked[seq] = 0;
+      in_run = 0;
+      if (seq_distance(oldest, seq) + 1 > window_max) window_max = seq_distance(oldest, seq) + 1;
+      if (check_order && seq_distance(oldest, seq) + 1 > Window) begin
+        order_error($sformatf(
+                    "DATA %0d is %0d past the oldest held %0d, window %0d",
+                    seq,
+                    seq_distance(
+                        oldest, seq
+                    ) + 1,
+                    oldest,
+                    Window
+                    ));
+      end
+      return;
+    end
+    if (!seq_sent[seq] || seq_distance(seq, next_seq) > SeqSpace / 2) begin
+      if (check_order)
+        order_error($sformatf("DATA %0d was never sent, next is %0d", seq, next_seq));
+      return;
+    end
+
+    // Resend. A run that starts with a flit no NAK asked for is a full resend, which only a
+    // replay timeout starts here, as the tests that check it have no retrain.
+    resends++;
+    if (!in_run) begin
+      in_run = 1;
+      run_start = cycle;
+      run_count = 0;
+      if (!nak_asked[seq]) begin
+        full_starts++;
+        if (full_gap_min < 0 || cycle - last_progress < full_gap_min) begin
+          full_gap_min = cycle - last_progress;
+        end
+        if (check_timeout && cycle - last_progress < replay_timeout - resend_margin) begin
+          order_error($sformatf(
+                      "full resend from %0d began %0d cycles after the last ack progress, REPLAY_TIMEOUT %0d",
+                      seq,
+                      cycle - last_progress,
+                      replay_timeout
+                      ));
+        end
+      end
+    end
+    run_count++;
+    resent_at[seq] = cycle;
+    if (!check_order) return;
+    if (check_skip && freed_at[seq] >= 0 && cycle - freed_at[seq] > resend_margin) begin
+      order_error($sformatf(
+                  "DATA %0d resent %0d cycles after it was freed", seq, cycle - freed_at[seq]));
+    end
+    asked = nak_asked[seq];
+    held_at_start = first_sent[seq] < run_start &&
+        (freed_at[seq] < 0 || freed_at[seq] > run_start - resend_margin);
+    if (!asked && !held_at_start) begin
+      order_error(
+          $sformatf(
+          "DATA %0d resent, neither NAK'd nor held when the resend began at %0d", seq, run_start));
+    end
+  endfunction
+
+  // Find the rule that takes this flit
+  function automatic void apply_rules(bit is_data, int seq, bit is_resend);
+    foreach (rules[i]) begin
+      if (rules[i].flit_type != AnyType && rules[i].flit_type != int'(is_data)) continue;
+      if (rules[i].seq != AnySeq && (!is_data || rules[i].seq != seq)) continue;
+      if (rules[i].resend_only && !is_resend) continue;
+      if (rules[i].drop) begin
+        flit_dropped = 1;
+        dropped++;
+      end else begin
+        spoil_next += rules[i].run;
+      end
+      rules[i].count--;
+      if (rules[i].count <= 0) rules.delete(i);
+      return;
+    end
+  endfunction
+
+  // Spoil or drop the last DATA flit once the link has gone idle behind it
+  function automatic void lose_tail();
+    if (tail_drop) begin
+      line_valid[tail_ptr[0]] = 1'b0;
+      line_valid[tail_ptr[1]] = 1'b0;
+      dropped++;
+    end else begin
+      line_data[tail_ptr[0]][wire_bit(0)+:8] ^= 8'h5A;
+      line_data[tail_ptr[0]][wire_bit(3)+:8] ^= 8'hC3;
+      spoiled++;
+    end
+    line_header[tail_ptr[0]] = 1'b0;
+    tail_lost = 1;
+    tail_loss--;
+    note_loss(tail_seq, tail_cycle);
+  endfunction
+
+  function automatic void note_loss(int seq, longint at);
+    if (lost_pending[seq]) return;
+    lost_pending[seq] = 1;
+    lost_cycle[seq]   = at;
+    recoveries.push_back('{seq, at, -1});
+  endfunction
+
+  function automatic void note_delivery(int seq);
+    if (!lost_pending[seq]) return;
+    lost_pending[seq] = 0;
+    foreach (recoveries[i]) begin
+      if (recoveries[i].seq == seq && recoveries[i].recovered < 0) recoveries[i].recovered = cycle;
+    end
+  endfunction
+
+  // Payload slots of the captured flit
+  function automatic void capture_flit();
+    logic [127:0] slot;
+    for (int s = 0; s < 15; s++) begin
+      for (int j = 0; j < 16; j++) slot[8*j+:8] = flit_bytes[6+16*s+j];
+      if (slot != '0) captured_slots.push_back(slot);
+    end
+  endfunction
+
+  // Whether an R beat holds a slot of the captured flit
+  function automatic bit beat_in_capture(logic [1023:0] beat);
+    foreach (captured_slots[i]) begin
+      for (int m = 0; m < 8; m++) if (beat[128*m+:128] == captured_slots[i]) return 1;
+    end
+    return 0;
   endfunction
 
   always @(posedge clk) begin
@@ -246,19 +616,49 @@ module bry_phy_channel #(
         flit_spoiled = 0;
         flit_dropped = 0;
 
-        // Track first transmissions for the ack loop
+        // Track first transmissions for the ack loop and the resend checks
+        // Follow RUN flits only after a handshake, so that words before reset are ignored
+        if (header[2:1] != StateRun) handshake_seen = 1;
+        flit_data = header[0] && header[2:1] == StateRun && handshake_seen;
+        flit_seq  = int'(header[12:3]);
         if (header[2:1] != StateRun) begin
           sent.delete();
           next_seq = 0;
+          if (session_live) new_session();
+          session_live = 0;
+        end else if (!handshake_seen) begin
+          in_run = 0;
         end else if (header[0]) begin
+          session_live = 1;
           data_flits++;
-          if (int'(header[12:3]) == next_seq) begin
+          check_data(flit_seq);
+          if (flit_seq == next_seq) begin
             sent.push_back('{next_seq, cycle});
             next_seq = (next_seq + 1) % SeqSpace;
+          end
+        end else begin
+          session_live = 1;
+          in_run = 0;
+          if (check_order && flit_seq != next_seq) begin
+            order_error($sformatf("NULL flit announces %0d, next DATA is %0d", flit_seq, next_seq));
           end
         end
 
         // Choose this flit's errors
+        if (header[2:1] == StateRun) begin
+          apply_rules(header[0], flit_seq, header[0] && first_sent[flit_seq] != cycle);
+        end
+
+        // Spoil the first flit that carries a chosen ack, and note the ack of the next one
+        if (header[2:1] == StateRun && ack_spoiled >= 0 && ack_after_spoil < 0) begin
+          ack_after_spoil = int'(header[22:13]);
+        end
+        if (header[2:1] == StateRun && !header[23] && int'(header[22:13]) == spoil_ack) begin
+          flit_spoiled = 1;
+          ack_spoiled = spoil_ack;
+          ack_after_spoil = -1;
+          spoil_ack = -1;
+        end
         if (drop_next > 0) begin
           drop_next--;
           flit_dropped = 1;
@@ -281,8 +681,39 @@ module bry_phy_channel #(
           spoiled++;
         end
         if (byte_err > 0 && $urandom_range(byte_err - 1) == 0) add_byte_error();
+
+        // Record losses and the deliveries that repair them
+        if (flit_data) begin
+          if (flit_spoiled || flit_dropped) note_loss(flit_seq, cycle);
+          else note_delivery(flit_seq);
+        end
+        capturing = flit_data && flit_seq == capture_seq && first_sent[flit_seq] == cycle;
+        if (capturing) capture_cycle = cycle;
+
+        // Lose the tail once enough NULL flits follow it
+        if (header[2:1] == StateRun && !header[0]) begin
+          nulls_since_data++;
+          if (tail_loss > 0 && tail_valid && !tail_lost && nulls_since_data == tail_nulls &&
+              cycle - tail_cycle < delay - 2) begin
+            lose_tail();
+          end
+        end else if (flit_data) begin
+          nulls_since_data = 0;
+          tail_valid = 1;
+          tail_lost = flit_spoiled || flit_dropped;
+          tail_seq = flit_seq;
+          tail_cycle = cycle;
+          tail_ptr[0] = write_ptr;
+          tail_ptr[1] = (write_ptr + 1) % MaxDelay;
+        end
       end
       if (aligned) begin
+        for (int b = 0; b < 128; b++) flit_bytes[128*half+b] = tx_data[wire_bit(b)+:8];
+        if (capturing && half) begin
+          capture_flit();
+          capturing   = 0;
+          capture_seq = -1;
+        end
         data = apply_flips(tx_data, half);
         if (dump_fd != 0 && !flit_dropped) dump_half(tx_data, data, half);
       end
@@ -290,7 +721,7 @@ module bry_phy_channel #(
 
     // Delay line
     line_valid[write_ptr] = tx_valid && !(aligned && flit_dropped);
-    line_sos[write_ptr] = tx_sos;
+    line_sos[write_ptr] = tx_sos && !(aligned && flit_dropped);
     line_data[write_ptr] = data;
     line_header[write_ptr] = is_header && !flit_spoiled && !flit_dropped;
     line_hdr[write_ptr] = header;
@@ -303,7 +734,10 @@ module bry_phy_channel #(
     write_ptr = (write_ptr + 1) % MaxDelay;
 
     // Headers delivered to the transmitter
-    if (rev_hdr_valid) observe_ack(rev_hdr);
+    if (rev_hdr_valid) begin
+      observe_ack(rev_hdr);
+      if (rev_hdr[2:1] == StateRun && session_live) observe_frees(rev_hdr);
+    end
   end
 
 endmodule
