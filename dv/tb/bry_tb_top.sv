@@ -679,6 +679,7 @@ module bry_tb_top;
   // Test library and cases
   `include "bry_test_lib.svh"
   `include "bry_tests_link.svh"
+  `include "bry_tests_loss.svh"
   `include "bry_tests.svh"
 
 endmodule

@@ -445,6 +445,18 @@ initial begin
     "link_fail": test_link_fail();
     "held_ready_reset": test_held_ready_reset();
     "first_cycle": test_first_cycle();
+    "lost_flit": test_lost_flit();
+    "double_loss": test_double_loss();
+    "replay_storm_4beat": test_replay_storm_4beat();
+    "nak_wrap": test_nak_wrap();
+    "resend_corrupt": test_resend_corrupt();
+    "ack_corrupt": test_ack_corrupt();
+    "tail_loss": test_tail_loss();
+    "two_lost": test_two_lost();
+    "bad_burst3": test_bad_burst3();
+    "resend_order": test_resend_order();
+    "resend_skip": test_resend_skip();
+    "replay_timeout_clean": test_replay_timeout_clean();
     default: fail_test({"unknown test ", test_name});
   endcase
   finish_test();

@@ -1,0 +1,483 @@
+// Loss recovery tests
+
+// Registers beyond the package's list
+localparam logic [11:0] LossRetrainThresh = 12'h010;
+localparam logic [11:0] LossReplayTimeout = 12'h028;
+localparam logic [11:0] LossNakHoldoff = 12'h02C;
+localparam logic [11:0] LossCntNakTx = 12'h04C;
+localparam logic [11:0] LossCntNakRx = 12'h050;
+localparam logic [11:0] LossCntResend = 12'h054;
+localparam logic [11:0] LossCntFullResend = 12'h058;
+
+// One lost flit may hold release for the modeled round trip plus 24 cycles
+localparam int LossRoundTrip = 192;
+localparam int LossDelayLimit = LossRoundTrip + 24;
+localparam int HeaderPeriod = 2;
+localparam int LossSeq = 300;
+
+// Counters read at the end of a run
+logic [31:0] loss_cnt_a[string];
+logic [31:0] loss_cnt_b[string];
+
+// First R beat at A that holds a slot of the flit captured by the B->A channel
+longint loss_capture_beat = -1;
+longint loss_last_beat = -1;
+longint loss_max_gap = 0;
+bit loss_track_gap = 0;
+
+always @(posedge clk) begin
+  if (a_s_rvalid && a_s_rready) begin
+    if (loss_capture_beat < 0 && u_ba.captured_slots.size() != 0 && u_ba.beat_in_capture(
+            a_s_rdata
+        )) begin
+      loss_capture_beat <= cycle;
+    end
+    if (loss_track_gap && loss_last_beat >= 0 && cycle - loss_last_beat > loss_max_gap) begin
+      loss_max_gap <= cycle - loss_last_beat;
+    end
+    loss_last_beat <= cycle;
+  end
+end
+
+// Reset, link up and start the model's traffic with the resend checks on
+task automatic loss_start();
+  u_a_mgr.enable = 0;
+  u_b_mgr.enable = 0;
+  u_b_mem.latency_min = 8;
+  u_b_mem.latency_max = 8;
+  u_a_mem.latency_min = 8;
+  u_a_mem.latency_max = 8;
+  u_ab.check_order = 1;
+  u_ba.check_order = 1;
+  u_ab.check_skip = 1;
+  u_ba.check_skip = 1;
+  u_ab.check_timeout = 1;
+  u_ba.check_timeout = 1;
+  reset_both();
+  load_case();
+  link_up_both();
+  u_ab.clear_loop();
+  u_ba.clear_loop();
+  start_traffic();
+endtask
+
+task automatic loss_read_counters(string side);
+  string names[7] = '{
+      "ERR_CNT",
+      "CNT_BAD_FLIT",
+      "CNT_NAK_TX",
+      "CNT_NAK_RX",
+      "CNT_RESEND",
+      "CNT_FULL_RESEND",
+      "CNT_RETRAIN"
+  };
+  logic [11:0] offsets[7] = '{
+      ERR_CNT,
+      CNT_BAD_FLIT,
+      LossCntNakTx,
+      LossCntNakRx,
+      LossCntResend,
+      LossCntFullResend,
+      CNT_RETRAIN
+  };
+  logic [31:0] data;
+  string text;
+  text = "";
+  foreach (names[i]) begin
+    if (side == "a") begin
+      u_a_apb.apb_read(offsets[i], data);
+      loss_cnt_a[names[i]] = data;
+    end else begin
+      u_b_apb.apb_read(offsets[i], data);
+      loss_cnt_b[names[i]] = data;
+    end
+    text = {text, $sformatf(" %s %0d", names[i], data)};
+  end
+  $display("%0d: %s counters:%s", cycle, side, text);
+endtask
+
+// Check the traffic, the wire and the counters after a run. With exact set, every bad flit
+// was placed by the test, so the counters must match the channels' own counts.
+task automatic loss_check(bit exact);
+  int lines_a;
+  int lines_b;
+  u_a_mgr.check_done();
+  u_b_mgr.check_done();
+
+  // Let the flits in flight land before the counters are read
+  repeat (400) @(posedge clk);
+  u_a_mem.check_done();
+  u_b_mem.check_done();
+  u_a_mem.check_image({case_dir, "/mem_a.txt"}, lines_a);
+  u_b_mem.check_image({case_dir, "/mem_b.txt"}, lines_b);
+  $display("%0d: checked %0d memory lines at A and %0d at B", cycle, lines_a, lines_b);
+  $display("%0d: lost %0d, duplicated %0d, reordered %0d", cycle,
+           u_a_mgr.reads_total - u_a_mgr.reads_done + u_b_mgr.reads_total - u_b_mgr.reads_done,
+           u_a_mgr.unexpected + u_b_mgr.unexpected, u_a_mgr.mismatched + u_b_mgr.mismatched);
+  u_ab.report();
+  u_ba.report();
+  if (u_ab.order_errors + u_ba.order_errors != 0) fail_test("resend check on the wire failed");
+  loss_read_counters("a");
+  loss_read_counters("b");
+  expect_reg("a", CNT_ILLEGAL_BURST, counts["illegal_a"], "CNT_ILLEGAL_BURST");
+  expect_reg("b", CNT_ILLEGAL_BURST, counts["illegal_b"], "CNT_ILLEGAL_BURST");
+  if (!exact) return;
+
+  // Every lost DATA flit was delivered later
+  if (u_ab.pending_losses() != 0 || u_ba.pending_losses() != 0) begin
+    fail_test($sformatf(
+              "%0d lost flits never delivered again", u_ab.pending_losses() + u_ba.pending_losses()
+              ));
+  end
+  if (loss_cnt_a["CNT_BAD_FLIT"] != u_ba.spoiled || loss_cnt_b["CNT_BAD_FLIT"] != u_ab.spoiled) begin
+    fail_test($sformatf(
+              "bad flits counted A %0d B %0d, spoiled B->A %0d A->B %0d",
+              loss_cnt_a["CNT_BAD_FLIT"],
+              loss_cnt_b["CNT_BAD_FLIT"],
+              u_ba.spoiled,
+              u_ab.spoiled
+              ));
+  end
+  if (loss_cnt_a["ERR_CNT"] != u_ba.spoiled || loss_cnt_b["ERR_CNT"] != u_ab.spoiled) begin
+    fail_test($sformatf(
+              "ERR_CNT A %0d B %0d, expected the bad flits only (%0d, %0d)",
+              loss_cnt_a["ERR_CNT"],
+              loss_cnt_b["ERR_CNT"],
+              u_ba.spoiled,
+              u_ab.spoiled
+              ));
+  end
+  if (loss_cnt_a["CNT_RETRAIN"] != 0 || loss_cnt_b["CNT_RETRAIN"] != 0)
+    fail_test("a retrain was counted");
+endtask
+
+// Delay of one lost flit on the wire, from its first transmission to the resend that arrives
+task automatic loss_expect_recovery(string test, int seq, int limit);
+  longint delay;
+  delay = u_ba.recovery_of(seq);
+  $display("MEASURE %s: flit %0d delivered %0d cycles after its first transmission, limit %0d",
+           test, seq, delay, limit);
+  if (delay < 0) fail_test($sformatf("flit %0d was never delivered again", seq));
+  else if (delay > limit)
+    fail_test($sformatf("flit %0d took %0d cycles, limit %0d", seq, delay, limit));
+endtask
+
+// One run of the lost_flit traffic, with or without the loss; delay is from the flit's first
+// transmission to the first R beat at A that carries part of it
+task automatic lost_flit_run(bit lose, output longint delay);
+  u_ba.captured_slots.delete();
+  u_ba.capture_seq   = LossSeq;
+  u_ba.capture_cycle = -1;
+  loss_capture_beat  = -1;
+  loss_start();
+  if (lose) u_ba.lose_seq(LossSeq, 1);
+  wait_traffic(60000);
+  loss_check(1);
+  if (u_ba.capture_cycle < 0 || loss_capture_beat < 0) begin
+    fail_test($sformatf("flit %0d or its R beats never seen", LossSeq));
+    delay = -1;
+  end else begin
+    delay = loss_capture_beat - u_ba.capture_cycle;
+  end
+  $display("%0d: %s run: flit %0d sent at %0d, its first R beat at A in cycle %0d, %0d later",
+           cycle, lose ? "lossy" : "clean", LossSeq, u_ba.capture_cycle, loss_capture_beat, delay);
+endtask
+
+// One DATA flit dropped in mid-stream, compared with the same seed without the loss
+task automatic test_lost_flit();
+  longint clean_delay;
+  longint lossy_delay;
+  timeout = cycle + 200000;
+  $display("lost_flit: clean run first, then the same seed with DATA flit %0d dropped B->A",
+           LossSeq);
+  lost_flit_run(0, clean_delay);
+  lost_flit_run(1, lossy_delay);
+  loss_expect_recovery("lost_flit", LossSeq, LossDelayLimit);
+  $display(
+      "MEASURE lost_flit: in-order release delay at the R port %0d cycles (%0d with the loss, %0d without, same seed), target %0d",
+      lossy_delay - clean_delay, lossy_delay, clean_delay, LossDelayLimit);
+  if (clean_delay < 0 || lossy_delay < 0) return;
+  if (lossy_delay - clean_delay > LossDelayLimit) begin
+    fail_test($sformatf(
+              "release delay %0d cycles above %0d", lossy_delay - clean_delay, LossDelayLimit));
+  end
+endtask
+
+// Two DATA flits lost within one round trip, 20 apart on odd seeds and 60 on even ones
+task automatic test_double_loss();
+  int gap;
+  int second;
+  longint hold;
+  timeout = cycle + 100000;
+  if (!$value$plusargs("LOSS_GAP=%d", gap)) gap = (seed % 2 == 0) ? 60 : 20;
+  second = LossSeq + gap;
+  $display("double_loss: DATA flits %0d and %0d dropped B->A", LossSeq, second);
+  loss_start();
+  u_ba.lose_seq(LossSeq, 1);
+  u_ba.lose_seq(second, 1);
+  wait (u_a_mgr.r_beats != 0);
+  loss_track_gap = 1;
+  wait_traffic(60000);
+  loss_track_gap = 0;
+  loss_check(1);
+  hold = -1;
+  if (u_ba.recovery_of(LossSeq) >= 0 && u_ba.recovery_of(second) >= 0) begin
+    hold = u_ba.recovered_at(second) - u_ba.lost_at(LossSeq);
+  end
+  $display(
+      "MEASURE double_loss: losses %0d apart, flit %0d delivered after %0d cycles, flit %0d after %0d",
+      gap, LossSeq, u_ba.recovery_of(LossSeq), second, u_ba.recovery_of(second));
+  $display(
+      "MEASURE double_loss: hold %0d cycles from the first loss to the delivery of the second, longest R gap at A %0d cycles",
+      hold, loss_max_gap);
+  if (u_ba.recovery_of(LossSeq) < 0 || u_ba.recovery_of(second) < 0) begin
+    fail_test("a lost flit was never delivered again");
+  end
+endtask
+
+// replay_storm's error rates with 4-beat reads, against the same traffic without errors
+task automatic test_replay_storm_4beat();
+  real clean_rate;
+  real rate;
+  timeout = cycle + 400000;
+  $display("replay_storm_4beat: error-free run first, then FLIT_ERR %0d BYTE_ERR %0d", flit_err,
+           byte_err);
+  u_ab.flit_err = 0;
+  u_ba.flit_err = 0;
+  u_ab.byte_err = 0;
+  u_ba.byte_err = 0;
+  measure_r_rate(clean_rate);
+  wait_traffic(200000);
+  loss_check(1);
+  $display("MEASURE replay_storm_4beat: error-free R bytes per cycle %0.2f", clean_rate);
+
+  u_a_mgr.enable = 0;
+  u_b_mgr.enable = 0;
+  u_ab.flit_err = flit_err;
+  u_ba.flit_err = flit_err;
+  u_ab.byte_err = byte_err;
+  u_ba.byte_err = byte_err;
+  u_ab.check_order = 1;
+  u_ba.check_order = 1;
+  measure_r_rate(rate);
+  wait_traffic(200000);
+  loss_check(0);
+  $display(
+      "MEASURE replay_storm_4beat: R bytes per cycle %0.2f; lost %0d, duplicated %0d, reordered %0d",
+      rate, u_a_mgr.reads_total - u_a_mgr.reads_done, u_a_mgr.unexpected, u_a_mgr.mismatched);
+  $display(
+      "MEASURE replay_storm_4beat: %0.1f%% of the error-free %0.2f (a stated limit, not a target)",
+      clean_rate > 0.0 ? 100.0 * rate / clean_rate : 0.0, clean_rate);
+endtask
+
+// A NAK at the sequence wrap: flit 1023, and flit 0 of the next wrap
+task automatic test_nak_wrap();
+  timeout = cycle + 100000;
+  $display("nak_wrap: DATA flits 1023 and then 0 of the following wrap spoiled B->A");
+  loss_start();
+  u_ba.lose_seq(1023);
+  wait (u_ba.recoveries.size() >= 1);
+  wait (u_ba.next_seq == 900);
+  u_ba.lose_seq(0);
+  wait_traffic(60000);
+  loss_check(1);
+  loss_expect_recovery("nak_wrap", 1023, LossDelayLimit);
+  loss_expect_recovery("nak_wrap", 0, LossDelayLimit);
+  if (u_ba.recoveries.size() != 2) fail_test("the loss at the second wrap never happened");
+endtask
+
+// A lost flit whose first resend is spoiled too. The sender acts on a repeated NAK for the same
+// sequence once NAK_HOLDOFF has run out, so the second resend leaves at most NAK_HOLDOFF and
+// one header period after the first. A repair that waits for REPLAY_TIMEOUT misses the bound.
+task automatic test_resend_corrupt();
+  logic [31:0] holdoff;
+  logic [31:0] replay_timeout;
+  int limit;
+  timeout = cycle + 100000;
+  loss_start();
+  u_b_apb.apb_read(LossNakHoldoff, holdoff);
+  u_b_apb.apb_read(LossReplayTimeout, replay_timeout);
+  limit = LossDelayLimit + int'(holdoff) + HeaderPeriod;
+  $display(
+      "resend_corrupt: DATA flit %0d and its first resend spoiled B->A, NAK_HOLDOFF %0d, REPLAY_TIMEOUT %0d, bound %0d",
+      LossSeq, holdoff, replay_timeout, limit);
+  u_ba.lose_seq(LossSeq);
+  u_ba.lose_resend(LossSeq, 1);
+  wait_traffic(60000);
+  loss_check(1);
+  loss_expect_recovery("resend_corrupt", LossSeq, limit);
+  if (u_ba.rules.size() != 0) fail_test("the resend was never spoiled");
+  if (limit >= int'(replay_timeout)) fail_test("bound not below REPLAY_TIMEOUT");
+endtask
+
+// The flit that alone carries a given ack is spoiled; the next header's ack covers it
+task automatic test_ack_corrupt();
+  int acked;
+  timeout = cycle + 100000;
+  acked   = LossSeq;
+  $display("ack_corrupt: spoil the A->B flit whose header first acks B's DATA flit %0d", acked);
+  loss_start();
+  u_ba.watch_seq = acked;
+  u_ab.spoil_ack = acked;
+  wait_traffic(60000);
+  loss_check(1);
+  $display(
+      "MEASURE ack_corrupt: ack %0d spoiled, next header acks %0d; flit %0d acked after %0d cycles, shortest ack loop %0d",
+      u_ab.ack_spoiled, u_ab.ack_after_spoil, acked, u_ba.watch_loop, u_ba.loop_min);
+  if (u_ab.ack_spoiled != acked) fail_test("no flit carried the ack");
+  else if (u_ab.ack_after_spoil == acked)
+    fail_test("the ack was repeated, so it was not carried only once");
+  if (u_ba.watch_loop < 0 || u_ba.watch_loop > u_ba.loop_min + HeaderPeriod) begin
+    fail_test($sformatf(
+              "flit %0d acked after %0d cycles, expected at most %0d",
+              acked,
+              u_ba.watch_loop,
+              u_ba.loop_min + HeaderPeriod
+              ));
+  end
+  if (loss_cnt_b["CNT_RESEND"] != 0 || loss_cnt_b["CNT_FULL_RESEND"] != 0) begin
+    fail_test("B resent a flit although the lost ack was repeated");
+  end
+endtask
+
+// The last DATA flit before idle is lost in each direction; the NULL flits' next sequence shows it
+task automatic test_tail_loss();
+  int far_reads;
+  timeout = cycle + 60000;
+  $display("tail_loss: the last DATA flit before %0d NULL flits is spoiled in each direction",
+           u_ba.tail_nulls);
+  loss_start();
+  u_ab.tail_loss = 1;
+
+  // Arm B->A once every read has reached B, so that a late AR cannot split B's stream
+  far_reads = counts["far_ar_b"];
+  wait (u_b_mem.ar_count == far_reads);
+  u_ba.tail_loss = 1;
+  wait_traffic(30000);
+  loss_check(1);
+  foreach (u_ba.recoveries[i])
+    loss_expect_recovery("tail_loss", u_ba.recoveries[i].seq, LossDelayLimit);
+  foreach (u_ab.recoveries[i]) begin
+    $display(
+        "MEASURE tail_loss: A->B flit %0d delivered %0d cycles after its first transmission, limit %0d",
+        u_ab.recoveries[i].seq, u_ab.recoveries[i].recovered - u_ab.recoveries[i].lost,
+        LossDelayLimit);
+    if (u_ab.recoveries[i].recovered < 0 ||
+        u_ab.recoveries[i].recovered - u_ab.recoveries[i].lost > LossDelayLimit) begin
+      fail_test("A->B tail flit not repaired in time");
+    end
+  end
+  if (u_ab.tail_loss != 0 || u_ba.tail_loss != 0) fail_test("a tail was never lost");
+  if (u_ba.tail_seq != (u_ba.next_seq + 1023) % 1024) begin
+    fail_test($sformatf(
+              "B->A lost flit %0d, not the last DATA flit %0d",
+              u_ba.tail_seq,
+              (u_ba.next_seq + 1023) % 1024
+              ));
+  end
+  if (u_ab.tail_seq != (u_ab.next_seq + 1023) % 1024) begin
+    fail_test($sformatf(
+              "A->B lost flit %0d, not the last DATA flit %0d",
+              u_ab.tail_seq,
+              (u_ab.next_seq + 1023) % 1024
+              ));
+  end
+  if (loss_cnt_a["CNT_FULL_RESEND"] != 0 || loss_cnt_b["CNT_FULL_RESEND"] != 0) begin
+    fail_test("a tail was repaired by a full resend, not by a NAK");
+  end
+endtask
+
+// Two consecutive lost flits, repaired by one RANGE NAK
+task automatic test_two_lost();
+  bit range_seen;
+  timeout = cycle + 100000;
+  $display("two_lost: DATA flits %0d and %0d spoiled B->A", LossSeq, LossSeq + 1);
+  loss_start();
+  u_ba.lose_seq(LossSeq);
+  u_ba.lose_seq(LossSeq + 1);
+  wait_traffic(60000);
+  loss_check(1);
+  range_seen = 0;
+  foreach (u_ba.naks[i]) begin
+    if (u_ba.naks[i].range && u_ba.naks[i].nak_seq == LossSeq && u_ba.naks[i].ack == LossSeq + 1) begin
+      range_seen = 1;
+    end
+  end
+  if (!range_seen) fail_test($sformatf("no RANGE NAK %0d to %0d reached B", LossSeq, LossSeq + 1));
+  loss_expect_recovery("two_lost", LossSeq, LossDelayLimit);
+  loss_expect_recovery("two_lost", LossSeq + 1, LossDelayLimit);
+endtask
+
+// Three consecutive bad flits, one fewer than the retrain threshold
+task automatic test_bad_burst3();
+  logic [31:0] status;
+  timeout = cycle + 100000;
+  $display("bad_burst3: three consecutive flits spoiled B->A from DATA flit %0d", LossSeq);
+  loss_start();
+  u_ba.spoil_run(LossSeq, 3);
+  wait_traffic(60000);
+  loss_check(1);
+  u_a_apb.apb_read(STATUS, status);
+  if ((status & LINK_UP) == 0) fail_test("A left LINK_UP");
+  if (u_ba.spoiled != 3) fail_test($sformatf("%0d flits spoiled, expected 3", u_ba.spoiled));
+  $display("MEASURE bad_burst3: A counted %0d bad flits and %0d retrains, ERR_CNT %0d",
+           loss_cnt_a["CNT_BAD_FLIT"], loss_cnt_a["CNT_RETRAIN"], loss_cnt_a["ERR_CNT"]);
+  foreach (u_ba.recoveries[i]) begin
+    loss_expect_recovery("bad_burst3", u_ba.recoveries[i].seq, LossDelayLimit);
+  end
+endtask
+
+// A cumulative ack overtakes a full resend. A->B is spoiled long enough for B's replay timeout
+// to start a full resend, and cleared as it starts, so the acks that follow cover flits the
+// resend has not reached. The B->A channel checks every resent sequence on the wire against
+// the NAKs and the held flits; with skip set it also checks that freed flits are skipped.
+task automatic resend_overtake(string test, bit skip);
+  int replay_timeout;
+  timeout = cycle + 100000;
+  if (!$value$plusargs("LOSS_REPLAY_TIMEOUT=%d", replay_timeout)) replay_timeout = 300;
+  loss_start();
+  u_ba.check_skip = skip;
+  u_b_apb.apb_write(LossRetrainThresh, 32'd255);
+  u_b_apb.apb_write(LossReplayTimeout, replay_timeout);
+  u_ba.replay_timeout = replay_timeout;
+  wait (u_ba.next_seq == LossSeq);
+  $display("%0d: %s: A->B spoiled until B starts a full resend, REPLAY_TIMEOUT %0d", cycle, test,
+           replay_timeout);
+  u_ab.spoil_next = 240;
+  wait (u_ba.resends != 0 || u_ab.spoil_next == 0);
+  u_ab.spoil_next = 0;
+  $display("%0d: %s: A->B clean again after %0d spoiled flits, B has resent %0d", cycle, test,
+           u_ab.spoiled, u_ba.resends);
+  wait_traffic(60000);
+  loss_check(1);
+  $display(
+      "MEASURE %s: B full resends %0d, flits resent %0d, frees that overtook a resend %0d, wire errors %0d",
+      test, loss_cnt_b["CNT_FULL_RESEND"], u_ba.resends, u_ba.overtaken, u_ba.order_errors);
+  if (loss_cnt_b["CNT_FULL_RESEND"] == 0) fail_test("B never started a full resend");
+  if (u_ba.overtaken == 0) fail_test("no ack overtook the full resend");
+endtask
+
+// Resent flits lie in a NAK'd range or in the held range of a full resend
+task automatic test_resend_order();
+  resend_overtake("resend_order", 0);
+endtask
+
+// The same, and a resend skips the flits freed after it started
+task automatic test_resend_skip();
+  resend_overtake("resend_skip", 1);
+endtask
+
+// A replay timeout above the round trip never fires while acks progress on a clean link
+task automatic test_replay_timeout_clean();
+  timeout = cycle + 100000;
+  loss_start();
+  u_b_apb.apb_write(LossReplayTimeout, 32'd200);
+  u_ba.replay_timeout = 200;
+  $display("%0d: replay_timeout_clean: REPLAY_TIMEOUT 200 at B, clean channel", cycle);
+  wait_traffic(60000);
+  loss_check(1);
+  $display("MEASURE replay_timeout_clean: B full resends %0d, flits resent %0d, target 0",
+           loss_cnt_b["CNT_FULL_RESEND"], u_ba.resends);
+  if (loss_cnt_b["CNT_FULL_RESEND"] != 0 || u_ba.resends != 0)
+    fail_test("B resent on a clean link");
+endtask
