@@ -11,7 +11,7 @@ rtl/if/bry_flit_if.sv
 rtl/if/bry_wire_if.sv
 rtl/if/bry_peer_if.sv
 rtl/if/bry_rxstate_if.sv
-rtl/if/bry_row_if.sv
+rtl/if/bry_release_if.sv
 rtl/if/bry_credit_if.sv
 rtl/if/bry_link_if.sv
 rtl/if/bry_event_if.sv

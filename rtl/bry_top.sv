@@ -130,7 +130,7 @@ module bry_top #(
   bry_flit_if rx_flit ();
   bry_peer_if peer ();
   bry_rxstate_if rxstate ();
-  bry_row_if rx_rows ();
+  bry_release_if rx_release ();
   bry_r_if r_rx ();
   bry_b_if b_rx ();
   bry_ax_if aw_rx ();
@@ -297,14 +297,14 @@ module bry_top #(
       .SeqW        (SeqW),
       .ReorderDepth(ReorderDepth)
   ) u_reorder (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .rx     (rx_flit),
-      .peer   (peer),
-      .rxstate(rxstate),
-      .rows   (rx_rows),
-      .link   (link),
-      .evt    (events)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rx         (rx_flit),
+      .peer       (peer),
+      .rxstate    (rxstate),
+      .release_out(rx_release),
+      .link       (link),
+      .evt        (events)
   );
 
   // Receive buffers
@@ -315,7 +315,7 @@ module bry_top #(
   ) u_unpack (
       .clk   (clk),
       .rst_n (rst_n),
-      .rows  (rx_rows),
+      .release_in(rx_release),
       .r_out (r_rx),
       .b_out (b_rx),
       .aw_out(aw_rx),

@@ -1,7 +1,11 @@
 // Flit payload from the packer, two slot-aligned rows per flit
 
-interface bry_payload_if;
-  import bry_pkg::*;
+interface bry_payload_if #(
+    parameter int unsigned SlotW = bry_pkg::SlotW
+);
+  import bry_pkg::SlotsPerRow;
+
+  localparam int unsigned RowW = SlotsPerRow * SlotW;
 
   logic            valid;
   logic            ready;
