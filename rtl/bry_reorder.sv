@@ -2,21 +2,21 @@
 
 module bry_reorder #(
     parameter int unsigned SeqW = 10,
-    parameter int unsigned ReorderDepth = 128
+    parameter int unsigned ReorderDepth = 128,
+    parameter int unsigned SlotW = bry_pkg::SlotW
 ) (
     input logic                clk,
     input logic                rst_n,
           bry_flit_if.dst      rx,
           bry_peer_if.src      peer,
           bry_rxstate_if.src   rxstate,
-          bry_row_if.src       rows,
+          bry_release_if.src   release_out,
           bry_link_if.dst      link,
           bry_event_if.reorder evt
 );
 
-  import bry_pkg::RowW;
-  import bry_pkg::SlotW;
-  import bry_pkg::RowSeqLsb;
+  import bry_pkg::SlotsPerRow;
+  import bry_pkg::SlotsPerFlit;
   import bry_pkg::LinkRun;
   import bry_pkg::LinkSync;
   import bry_pkg::FlitData;
@@ -27,9 +27,12 @@ module bry_reorder #(
   import bry_pkg::nak_mode_e;
 
   localparam int unsigned HdrSeqW = bry_pkg::SeqW;
+  localparam int unsigned RowW = SlotsPerRow * SlotW;
+  localparam int unsigned Row1Slots = SlotsPerFlit - SlotsPerRow;
+  localparam int unsigned RowSeqLsb = Row1Slots * SlotW;
+  localparam int unsigned Bank1W = RowSeqLsb + SeqW;
   localparam int unsigned SlotAW = $clog2(ReorderDepth);
   localparam int unsigned OffW = SlotAW + 1;
-  localparam int unsigned RamAW = SlotAW + 1;
   localparam logic [SeqW-1:0] Depth = SeqW'(ReorderDepth);
   localparam logic [SeqW-1:0] HalfSpace = SeqW'(1) << (SeqW - 1);
 
@@ -41,6 +44,9 @@ module bry_reorder #(
   if ((ReorderDepth < 2) || ((ReorderDepth & (ReorderDepth - 1)) != 0) ||
       (SeqW > HdrSeqW) || (ReorderDepth > (1 << (SeqW - 2)))) begin : g_size_check
     $error("ReorderDepth must be a power of two from 2 to 2^(SeqW-2), and SeqW at most 10");
+  end
+  if (SeqW > SlotW) begin : g_slot_check
+    $error("SlotW must hold the sequence number kept in slot position 7 of row 1");
   end
 
   // Find the lowest set bit with a balanced tree, log2 of the width deep
@@ -84,7 +90,6 @@ module bry_reorder #(
   seq_t rel_q;
   seq_t known_q;
   slots_t valid_q;
-  logic [1:0] started_q;
 
   // Judge the arriving flit against the release point
   logic usable;
@@ -97,7 +102,8 @@ module bry_reorder #(
   logic in_behind;
   logic in_beyond;
   logic in_dup;
-  logic out_busy;
+  logic held_any;
+  logic ram_out_q;
   logic cut;
   logic store;
 
@@ -113,11 +119,11 @@ module bry_reorder #(
   assign in_behind = in_dist[SeqW-1];
   assign in_beyond = !in_behind && (in_dist >= Depth);
   assign in_dup = in_behind || (!in_beyond && valid_q[in_slot]);
+  assign held_any = |valid_q;
 
-  // A release started in either of the last two cycles still owns the output
-  // register, so an expected flit that arrives then is stored and follows it.
-  assign out_busy = |started_q;
-  assign cut = in_data && !in_dup && !in_beyond && (in_dist == '0) && !out_busy;
+  // Pass a flit straight through only when nothing is held and no release read is in flight as
+  // its row 0 arrives. Otherwise the last held flit and this one could reach the output together.
+  assign cut = in_data && !in_dup && !in_beyond && (in_dist == '0) && !held_any && !ram_out_q;
   assign store = in_data && !in_dup && !in_beyond && !cut;
 
   // Move the known-sent end, ignoring anything behind the release point
@@ -132,41 +138,11 @@ module bry_reorder #(
   assign known_move = (in_null || (in_data && !in_dup)) && (cand_dist > known_dist) &&
       (cand_dist <= HalfSpace);
 
-  // Start a release whenever the flit at the release point is held
-  logic [SlotAW-1:0] rel_slot;
-  logic release_start;
-
-  assign rel_slot = rel_q[SlotAW-1:0];
-  assign release_start = valid_q[rel_slot] && !started_q[0] && !link.clear;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || link.clear) begin
-      rel_q     <= '0;
-      known_q   <= '0;
-      valid_q   <= '0;
-      started_q <= '0;
-    end else begin
-      started_q <= {started_q[0], release_start};
-      if (release_start || cut) begin
-        rel_q <= rel_q + 1'b1;
-      end
-      if (known_move) begin
-        known_q <= known_cand;
-      end
-      if (release_start) begin
-        valid_q[rel_slot] <= 1'b0;
-      end
-      if (store) begin
-        valid_q[in_slot] <= 1'b1;
-      end
-    end
-  end
-
   // Remember what row 1 of the arriving flit must do
   logic cut_row1_q;
   logic store_row1_q;
   seq_t row1_seq_q;
-  logic [SlotAW-1:0] read_slot_q;
+  logic [SlotAW-1:0] row1_slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n || link.clear) begin
@@ -182,86 +158,128 @@ module bry_reorder #(
     if (cut || store) begin
       row1_seq_q <= in_seq;
     end
-    if (release_start) begin
-      read_slot_q <= rel_slot;
-    end
   end
 
-  // Keep row 0 of slot s at address s and row 1 at ReorderDepth + s
-  logic row1_in;
-  logic ram_wr_en;
-  logic [RamAW-1:0] ram_wr_addr;
-  logic [RowW-1:0] ram_wr_data;
-  logic ram_rd_en;
-  logic [RamAW-1:0] ram_rd_addr;
-  logic [RowW-1:0] ram_rd_data;
+  assign row1_slot = row1_seq_q[SlotAW-1:0];
 
-  assign row1_in = rx.valid && rx.row;
-  assign ram_wr_en = store || (store_row1_q && row1_in);
-  assign ram_wr_addr = store ? {1'b0, in_slot} : {1'b1, row1_seq_q[SlotAW-1:0]};
-  assign ram_wr_data = store ? rx.slots : {SlotW'(row1_seq_q), rx.slots[RowSeqLsb-1:0]};
-  assign ram_rd_en = release_start || started_q[0];
-  assign ram_rd_addr = release_start ? {1'b0, rel_slot} : {1'b1, read_slot_q};
+  // Read the flit at the release point once both of its rows are written. Row 1 of a flit is
+  // written in the cycle after its row 0, so only that one slot is blocked in that cycle.
+  logic [SlotAW-1:0] rel_slot;
+  logic rel_row1_due;
+  logic release_start;
 
-  bry_ram_1r1w #(
-      .Depth(2 * ReorderDepth),
-      .Width(RowW)
-  ) u_buffer (
-      .clk    (clk),
-      .wr_en  (ram_wr_en),
-      .wr_addr(ram_wr_addr),
-      .wr_data(ram_wr_data),
-      .rd_en  (ram_rd_en),
-      .rd_addr(ram_rd_addr),
-      .rd_data(ram_rd_data)
-  );
-
-  // Track the buffer read that lands in this cycle
-  logic ram_out_q;
-  logic ram_row_q;
+  assign rel_slot = rel_q[SlotAW-1:0];
+  assign rel_row1_due = store_row1_q && (row1_slot == rel_slot);
+  assign release_start = valid_q[rel_slot] && !rel_row1_due && !link.clear;
 
   always_ff @(posedge clk) begin
     if (!rst_n || link.clear) begin
-      ram_out_q <= 1'b0;
-      ram_row_q <= 1'b0;
+      rel_q   <= '0;
+      known_q <= '0;
+      valid_q <= '0;
     end else begin
-      ram_out_q <= ram_rd_en;
-      ram_row_q <= started_q[0];
+      if (release_start || cut) begin
+        rel_q <= rel_q + 1'b1;
+      end
+      if (known_move) begin
+        known_q <= known_cand;
+      end
+      if (release_start) begin
+        valid_q[rel_slot] <= 1'b0;
+      end
+      if (store) begin
+        valid_q[in_slot] <= 1'b1;
+      end
     end
   end
 
-  // Register released rows from the buffer or straight from the input
-  logic out_valid_d;
-  logic out_row_d;
-  logic [RowW-1:0] out_source;
-  logic out_valid_q;
-  logic out_row_q;
-  logic [RowW-1:0] out_slots_q;
+  // Keep row 0 of every held flit in bank 0 and row 1 in bank 1. Bank 1 keeps only the low SeqW
+  // bits of slot position 7, where the sequence number is stored.
+  logic row1_in;
+  logic bank0_wr_en;
+  logic bank1_wr_en;
+  logic [SlotAW-1:0] bank1_wr_addr;
+  logic [Bank1W-1:0] bank1_wr_data;
+  logic [RowW-1:0] bank0_rd_data;
+  logic [Bank1W-1:0] bank1_rd_data;
 
-  assign out_valid_d = ram_out_q || cut || (cut_row1_q && row1_in);
-  assign out_row_d   = ram_out_q ? ram_row_q : cut_row1_q;
-  assign out_source  = ram_out_q ? ram_rd_data : rx.slots;
+  assign row1_in = rx.valid && rx.row;
+  assign bank0_wr_en = store;
+  assign bank1_wr_en = store_row1_q && row1_in;
+  assign bank1_wr_addr = row1_slot;
+  assign bank1_wr_data = {row1_seq_q, rx.slots[RowSeqLsb-1:0]};
+
+  bry_ram_1r1w #(
+      .Depth(ReorderDepth),
+      .Width(RowW)
+  ) u_bank0 (
+      .clk    (clk),
+      .wr_en  (bank0_wr_en),
+      .wr_addr(in_slot),
+      .wr_data(rx.slots),
+      .rd_en  (release_start),
+      .rd_addr(rel_slot),
+      .rd_data(bank0_rd_data)
+  );
+
+  bry_ram_1r1w #(
+      .Depth(ReorderDepth),
+      .Width(Bank1W)
+  ) u_bank1 (
+      .clk    (clk),
+      .wr_en  (bank1_wr_en),
+      .wr_addr(bank1_wr_addr),
+      .wr_data(bank1_wr_data),
+      .rd_en  (release_start),
+      .rd_addr(rel_slot),
+      .rd_data(bank1_rd_data)
+  );
+
+  // Track the buffer read that lands in this cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n || link.clear) begin
+      ram_out_q <= 1'b0;
+    end else begin
+      ram_out_q <= release_start;
+    end
+  end
+
+  // Register the released flit from both banks or straight from the input. Row 0 of a flit that
+  // passes straight through is loaded a cycle ahead of its row 1, which is safe because no buffer
+  // read lands in either of those cycles.
+  logic out_valid_d;
+  logic out_row0_load;
+  logic out_row1_load;
+  logic out_valid_q;
+  seq_t out_seq_q;
+  logic [RowW-1:0] out_row0_q;
+  logic [RowSeqLsb-1:0] out_row1_q;
+
+  assign out_row0_load = ram_out_q || cut;
+  assign out_row1_load = ram_out_q || (cut_row1_q && row1_in);
+  assign out_valid_d   = out_row1_load && !link.clear;
 
   always_ff @(posedge clk) begin
     if (!rst_n || link.clear) begin
       out_valid_q <= 1'b0;
-      out_row_q   <= 1'b0;
     end else begin
       out_valid_q <= out_valid_d;
-      out_row_q   <= out_row_d;
     end
   end
 
-  // Clear slot 7 of row 1, which holds the sequence number in the buffer
   always_ff @(posedge clk) begin
-    if (out_valid_d) begin
-      out_slots_q <= out_row_d ? {SlotW'(0), out_source[RowSeqLsb-1:0]} : out_source;
+    if (out_row0_load) begin
+      out_row0_q <= ram_out_q ? bank0_rd_data : rx.slots;
+    end
+    if (out_row1_load) begin
+      out_row1_q <= ram_out_q ? bank1_rd_data[RowSeqLsb-1:0] : rx.slots[RowSeqLsb-1:0];
+      out_seq_q  <= ram_out_q ? bank1_rd_data[RowSeqLsb+:SeqW] : row1_seq_q;
     end
   end
 
-  assign rows.valid = out_valid_q;
-  assign rows.row   = out_row_q;
-  assign rows.slots = out_slots_q;
+  assign release_out.valid = out_valid_q;
+  assign release_out.seq   = HdrSeqW'(out_seq_q);
+  assign release_out.slots = {out_row1_q, out_row0_q};
 
   // Rotate the valid bits to the release point, header stage 1
   //
@@ -285,6 +303,10 @@ module bry_reorder #(
   end
 
   // Find the expected sequence, the first flit not held, stage 2
+  //
+  // Every flit from the release point up to ReorderDepth ahead of it can be
+  // held, so when all are held the lowest missing flit is the first one that
+  // the drop rule refuses, and it is reported at once.
   logic [OffW-1:0] gap_first;
   off_t exp2_q;
   slots_t rot2_q;

@@ -1,7 +1,6 @@
 // bry_reorder sequencing checks
 
 module bry_reorder_sva
-  import bry_pkg::SlotW;
   import bry_pkg::nak_mode_e;
   import bry_pkg::NakSingle;
   import bry_pkg::NakRange;
@@ -9,8 +8,7 @@ module bry_reorder_sva
     parameter int unsigned SeqW = 10,
     parameter int unsigned ReorderDepth = 128,
     localparam int unsigned HdrSeqW = bry_pkg::SeqW,
-    localparam int unsigned SlotAW = $clog2(ReorderDepth),
-    localparam int unsigned RamAW = SlotAW + 1
+    localparam int unsigned SlotAW = $clog2(ReorderDepth)
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -18,21 +16,21 @@ module bry_reorder_sva
     input logic                         rx_valid,
     input logic                         rx_row,
     input logic                         peer_valid,
-    input logic                         rows_valid,
-    input logic                         rows_row,
-    input logic      [       SlotW-1:0] rows_slot7,
-    input logic                         out_valid_d,
+    input logic                         release_valid,
+    input logic      [     HdrSeqW-1:0] release_seq,
+    input logic                         in_data,
+    input logic                         in_beyond,
+    input logic      [        SeqW-1:0] in_dist,
     input logic                         cut,
     input logic                         cut_row1_q,
     input logic                         row1_in,
-    input logic                         out_row_d,
     input logic                         ram_out_q,
-    input logic      [        SeqW-1:0] ram_rd_seq,
-    input logic      [        SeqW-1:0] row1_seq_q,
-    input logic                         ram_wr_en,
-    input logic      [       RamAW-1:0] ram_wr_addr,
-    input logic                         ram_rd_en,
-    input logic      [       RamAW-1:0] ram_rd_addr,
+    input logic                         bank0_wr_en,
+    input logic      [      SlotAW-1:0] bank0_wr_addr,
+    input logic                         bank1_wr_en,
+    input logic      [      SlotAW-1:0] bank1_wr_addr,
+    input logic                         release_start,
+    input logic      [      SlotAW-1:0] rd_addr,
     input logic      [        SeqW-1:0] rel_q,
     input logic      [        SeqW-1:0] known_q,
     input logic      [ReorderDepth-1:0] valid_q,
@@ -43,9 +41,11 @@ module bry_reorder_sva
     input logic                         nak_tx
 );
 
-  // Let the header state trail the released rows by two cycles. It passes four
-  // stages after a flit is checked, and a flit that cuts through is out in two.
+  // Let the header state trail the released flits by two cycles. It passes four
+  // stages after a flit is checked, and a flit that passes straight through is
+  // out in two.
   localparam int unsigned StateLag = 2;
+  localparam int unsigned RunTarget = 8;
   localparam logic [SeqW-1:0] HalfSpace = SeqW'(1) << (SeqW - 1);
   localparam logic [HdrSeqW-1:0] SeqMax = HdrSeqW'((64'd1 << SeqW) - 1);
 
@@ -70,99 +70,88 @@ module bry_reorder_sva
     return 1'b1;
   endfunction
 
-  // Keep the output history in flops
-  logic row0_seen_q;
-  logic [SeqW-1:0] flit_seq_q;
+  // Keep the release history in flops
+  logic [SeqW-1:0] expect_seq_q;
   logic [SeqW-1:0] released_q;
   logic [StateLag-1:0][SeqW-1:0] released_hist_q;
+  logic [$clog2(RunTarget):0] read_run_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      row0_seen_q <= 1'b0;
+      expect_seq_q <= '0;
       released_q <= '0;
       released_hist_q <= '0;
+      read_run_q <= '0;
     end else begin
-      row0_seen_q <= rows_valid && !rows_row;
-      if (rows_valid && rows_row) begin
-        released_q <= released_q + 1'b1;
+      if (release_valid) begin
+        expect_seq_q <= expect_seq_q + 1'b1;
+        released_q   <= released_q + 1'b1;
       end
       released_hist_q <= {released_hist_q[StateLag-2:0], released_q};
+      if (!release_start) begin
+        read_run_q <= '0;
+      end else if (read_run_q != ($clog2(RunTarget) + 1)'(RunTarget)) begin
+        read_run_q <= read_run_q + 1'b1;
+      end
     end
   end
 
-  // Capture the sequence of each row 1 entering the output register
-  //
-  // A buffered flit brings it in slot 7 of its stored row 1, which checks the
-  // buffer contents, and a flit that cuts through brings it from its header.
-  always_ff @(posedge clk) begin
-    if (out_valid_d && out_row_d) begin
-      flit_seq_q <= ram_out_q ? ram_rd_seq : row1_seq_q;
-    end
-  end
-
-  // Track every buffer row from its write to its read
+  // Track every bank row from its write to its read
   logic [ReorderDepth-1:0] row0_held_q;
   logic [ReorderDepth-1:0] row1_held_q;
-  logic [SlotAW-1:0] wr_slot;
-  logic [SlotAW-1:0] rd_slot;
-  logic wr_row1;
-  logic rd_row1;
-
-  assign wr_slot = ram_wr_addr[SlotAW-1:0];
-  assign rd_slot = ram_rd_addr[SlotAW-1:0];
-  assign wr_row1 = ram_wr_addr[SlotAW];
-  assign rd_row1 = ram_rd_addr[SlotAW];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       row0_held_q <= '0;
       row1_held_q <= '0;
     end else begin
-      if (ram_rd_en && !rd_row1) row0_held_q[rd_slot] <= 1'b0;
-      if (ram_rd_en && rd_row1) row1_held_q[rd_slot] <= 1'b0;
-      if (ram_wr_en && !wr_row1) row0_held_q[wr_slot] <= 1'b1;
-      if (ram_wr_en && wr_row1) row1_held_q[wr_slot] <= 1'b1;
+      if (release_start) begin
+        row0_held_q[rd_addr] <= 1'b0;
+        row1_held_q[rd_addr] <= 1'b0;
+      end
+      if (bank0_wr_en) row0_held_q[bank0_wr_addr] <= 1'b1;
+      if (bank1_wr_en) row1_held_q[bank1_wr_addr] <= 1'b1;
     end
   end
 
-  // Released rows come in pairs, one flit per two cycles
-  a_row1_follows :
-  assert property (rows_valid && !rows_row && !clear |=> rows_valid && rows_row);
+  // One flit enters bry_unpack per cycle at most, in consecutive sequence order
+  a_one_source :
+  assert property (!(ram_out_q && (cut || cut_row1_q)));
 
-  a_row1_after_row0 :
-  assert property (rows_valid && rows_row |-> row0_seen_q);
-
-  a_flit_spacing :
-  assert property (rows_valid && !rows_row |-> !row0_seen_q);
-
-  a_one_row_source :
-  assert property (!(ram_out_q && (cut || (cut_row1_q && row1_in))));
-
-  a_row1_position7_zero :
-  assert property (rows_valid && rows_row |-> rows_slot7 == '0);
+  a_release_in_order :
+  assert property (release_valid |-> release_seq == HdrSeqW'(expect_seq_q));
 
   a_quiet_after_clear :
-  assert property (clear |=> !rows_valid);
+  assert property (clear |=> !release_valid);
 
-  // Flits leave in consecutive sequence order
-  a_release_in_order :
-  assert property (rows_valid && rows_row |-> flit_seq_q == released_q);
+  a_straight_through_row1 :
+  assert property (cut |=> row1_in || clear);
 
-  // A held row is never overwritten and never read twice
-  a_row0_write_free :
-  assert property (ram_wr_en && !wr_row1 |-> !row0_held_q[wr_slot]);
+  // Bank 0 takes row 0 writes and bank 1 row 1 writes, each in its own row cycle
+  a_bank0_row0_cycle :
+  assert property (bank0_wr_en |-> rx_valid && !rx_row);
 
-  a_row1_write_free :
-  assert property (ram_wr_en && wr_row1 |-> !row1_held_q[wr_slot]);
+  a_bank1_row1_cycle :
+  assert property (bank1_wr_en |-> rx_valid && rx_row);
 
-  a_row0_read_held :
-  assert property (ram_rd_en && !rd_row1 |-> row0_held_q[rd_slot]);
+  a_one_bank_write :
+  assert property (!(bank0_wr_en && bank1_wr_en));
 
-  a_row1_read_written :
-  assert property (ram_rd_en && rd_row1 |-> row1_held_q[rd_slot]);
+  // A held row is never overwritten, and a flit is read only with both rows written
+  a_bank0_write_free :
+  assert property (bank0_wr_en |-> !row0_held_q[bank0_wr_addr]);
 
-  a_no_read_of_write_address :
-  assert property (ram_wr_en && ram_rd_en |-> ram_wr_addr != ram_rd_addr);
+  a_bank1_write_free :
+  assert property (bank1_wr_en |-> !row1_held_q[bank1_wr_addr]);
+
+  a_read_whole_flit :
+  assert property (release_start |-> row0_held_q[rd_addr] && row1_held_q[rd_addr]);
+
+  a_bank0_no_read_of_write :
+  assert property (bank0_wr_en && release_start |-> bank0_wr_addr != rd_addr);
+
+  a_bank1_no_read_of_write :
+  assert property (bank1_wr_en && release_start |-> bank1_wr_addr != rd_addr);
 
   a_valid_matches_rows :
   assert property (valid_q == row0_held_q);
@@ -196,7 +185,7 @@ module bry_reorder_sva
 
   if (SeqW < HdrSeqW) begin : g_narrow
     a_seq_high_bits_zero :
-    assert property (ack <= SeqMax && nak_seq <= SeqMax);
+    assert property (ack <= SeqMax && nak_seq <= SeqMax && release_seq <= SeqMax);
   end
 
   a_nak_tx_with_nak :
@@ -211,19 +200,38 @@ module bry_reorder_sva
   cover property (cut);
 
   c_store_while_releasing :
-  cover property (ram_wr_en && ram_rd_en);
+  cover property (bank0_wr_en && release_start);
+
+  // The only held flit s-1 is read in the cycle that row 0 of s arrives
+  c_fill_behind_release :
+  cover property (release_start && ($countones(valid_q) == 1) && in_data && (in_dist == SeqW'(1)));
+
+  c_drop_ahead :
+  cover property (in_data && in_beyond);
+
+  c_range_nak :
+  cover property (nak_tx && nak_mode == NakRange);
+
+  c_single_nak :
+  cover property (nak_tx && nak_mode == NakSingle);
+
+  c_nak_at_wrap :
+  cover property (nak_tx && nak_seq == SeqMax);
+
+  c_range_nak_across_wrap :
+  cover property (nak_valid && nak_mode == NakRange && ack < nak_seq);
+
+  c_release_run :
+  cover property (read_run_q == ($clog2(RunTarget) + 1)'(RunTarget));
 
   // The flit at the release point is missing or leaving whenever the others
   // fill the buffer, so ReorderDepth - 1 is the most that can be held.
   c_buffer_full :
   cover property ($countones(valid_q) == ReorderDepth - 1);
 
-  c_range_nak :
-  cover property (nak_valid && nak_mode == NakRange);
-
   // Outputs stay quiet through reset
   a_quiet_in_reset :
-  assert property (disable iff (1'b0) !rst_n |=> !rows_valid && !peer_valid && !nak_tx && !nak_valid);
+  assert property (disable iff (1'b0) !rst_n |=> !release_valid && !peer_valid && !nak_tx && !nak_valid);
 
 endmodule
 
@@ -231,33 +239,33 @@ bind bry_reorder bry_reorder_sva #(
     .SeqW        (SeqW),
     .ReorderDepth(ReorderDepth)
 ) u_reorder_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (link.clear),
-    .rx_valid   (rx.valid),
-    .rx_row     (rx.row),
-    .peer_valid (peer.valid),
-    .rows_valid (rows.valid),
-    .rows_row   (rows.row),
-    .rows_slot7 (rows.slots[RowW-1-:SlotW]),
-    .out_valid_d(out_valid_d),
-    .cut        (cut),
-    .cut_row1_q (cut_row1_q),
-    .row1_in    (row1_in),
-    .out_row_d  (out_row_d),
-    .ram_out_q  (ram_out_q),
-    .ram_rd_seq (ram_rd_data[RowSeqLsb+:SeqW]),
-    .row1_seq_q (row1_seq_q),
-    .ram_wr_en  (ram_wr_en),
-    .ram_wr_addr(ram_wr_addr),
-    .ram_rd_en  (ram_rd_en),
-    .ram_rd_addr(ram_rd_addr),
-    .rel_q      (rel_q),
-    .known_q    (known_q),
-    .valid_q    (valid_q),
-    .ack        (rxstate.ack),
-    .nak_valid  (rxstate.nak_valid),
-    .nak_mode   (rxstate.nak_mode),
-    .nak_seq    (rxstate.nak_seq),
-    .nak_tx     (evt.nak_tx)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .clear        (link.clear),
+    .rx_valid     (rx.valid),
+    .rx_row       (rx.row),
+    .peer_valid   (peer.valid),
+    .release_valid(release_out.valid),
+    .release_seq  (release_out.seq),
+    .in_data      (in_data),
+    .in_beyond    (in_beyond),
+    .in_dist      (in_dist),
+    .cut          (cut),
+    .cut_row1_q   (cut_row1_q),
+    .row1_in      (row1_in),
+    .ram_out_q    (ram_out_q),
+    .bank0_wr_en  (bank0_wr_en),
+    .bank0_wr_addr(in_slot),
+    .bank1_wr_en  (bank1_wr_en),
+    .bank1_wr_addr(bank1_wr_addr),
+    .release_start(release_start),
+    .rd_addr      (rel_slot),
+    .rel_q        (rel_q),
+    .known_q      (known_q),
+    .valid_q      (valid_q),
+    .ack          (rxstate.ack),
+    .nak_valid    (rxstate.nak_valid),
+    .nak_mode     (rxstate.nak_mode),
+    .nak_seq      (rxstate.nak_seq),
+    .nak_tx       (evt.nak_tx)
 );

@@ -2,7 +2,8 @@
 
 module bry_reorder_tb #(
     parameter int unsigned SeqW = 10,
-    parameter int unsigned ReorderDepth = 128
+    parameter int unsigned ReorderDepth = 128,
+    parameter int unsigned SendWindow = 0
 );
   import bry_pkg::*;
 
@@ -10,7 +11,9 @@ module bry_reorder_tb #(
   localparam int SeqSpace = 1 << SeqW;
   localparam int HalfSpace = SeqSpace / 2;
   localparam int Depth = int'(ReorderDepth);
-  localparam int Window = (2 * Depth < HalfSpace) ? 2 * Depth : HalfSpace;
+  localparam int Window = (SendWindow != 0) ? int'(SendWindow) :
+      (2 * Depth < HalfSpace) ? 2 * Depth : HalfSpace;
+  localparam int Row1W = RowSeqLsb;
   localparam longint PeerLatency = 4;
   localparam longint StateLatency = 8;
   localparam longint ReleaseSlack = 16;
@@ -47,7 +50,7 @@ module bry_reorder_tb #(
   bry_flit_if rx ();
   bry_peer_if peer ();
   bry_rxstate_if rxstate ();
-  bry_row_if rows ();
+  bry_release_if rel_out ();
   bry_link_if link ();
   bry_event_if evt ();
 
@@ -55,14 +58,14 @@ module bry_reorder_tb #(
       .SeqW        (SeqW),
       .ReorderDepth(ReorderDepth)
   ) u_dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .rx     (rx),
-      .peer   (peer),
-      .rxstate(rxstate),
-      .rows   (rows),
-      .link   (link),
-      .evt    (evt)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rx         (rx),
+      .peer       (peer),
+      .rxstate    (rxstate),
+      .release_out(rel_out),
+      .link       (link),
+      .evt        (evt)
   );
 
   // Test control
@@ -75,18 +78,18 @@ module bry_reorder_tb #(
   bit                     trace;
 
   // Flit store, indexed by flit number
-  logic        [RowW-1:0] flit_row0                 [$];
-  logic        [RowW-1:0] flit_row1                 [$];
-  int                     flit_abs                  [$];
-  int                     sent_id                   [int];
+  logic        [RowW-1:0] flit_row0                  [$];
+  logic        [RowW-1:0] flit_row1                  [$];
+  int                     flit_abs                   [$];
+  int                     sent_id                    [int];
 
   // Receiver reference model, in unwrapped sequence numbers
   int                     m_exp = 0;
   int                     m_known = 0;
-  int                     m_held                    [int];
-  release_t               release_q                 [$];
-  rx_state_t              snaps                     [$];
-  rx_state_t              feedback_q                [$];
+  int                     m_held                     [int];
+  release_t               release_q                  [$];
+  rx_state_t              snaps                      [$];
+  rx_state_t              feedback_q                 [$];
   int                     snap_lo = 0;
   int                     n_accepted = 0;
   int                     n_duplicate = 0;
@@ -98,15 +101,15 @@ module bry_reorder_tb #(
   rx_state_t              last_model;
 
   // Monitor state
-  peer_t                  peer_q                    [$];
-  longint                 nak_changes               [$];
-  longint                 nak_pulses                [$];
+  peer_t                  peer_q                     [$];
+  longint                 nak_changes                [$];
+  longint                 nak_pulses                 [$];
   int                     released_count = 0;
-  bit                     row1_due = 1'b0;
-  bit                     row1_old = 1'b0;
-  logic        [RowW-1:0] row1_expect;
-  int                     row1_id;
   longint                 last_ideal = -1000;
+  longint                 last_release_cycle = -1000;
+  int                     release_run = 0;
+  int                     longest_run = 0;
+  int                     n_fill_behind = 0;
   bit                     late_shown = 1'b0;
   longint                 clear_cycle = -1000;
   bit                     in_reset = 1'b0;
@@ -123,8 +126,8 @@ module bry_reorder_tb #(
 
   // Sender model of the random tests
   int                     s_next;
-  int                     s_held                    [int];
-  int                     resend_q                  [$];
+  int                     s_held                     [int];
+  int                     resend_q                   [$];
   int                     s_hold_seq;
   longint                 s_hold_until;
   int                     s_oldest_seen;
@@ -419,7 +422,7 @@ module bry_reorder_tb #(
     longint limit;
     waited = 0;
     limit  = 2 * release_q.size() + 4 * ReleaseSlack + 100;
-    while (release_q.size() != 0 || row1_due || peer_q.size() != 0) begin
+    while (release_q.size() != 0 || peer_q.size() != 0) begin
       @(negedge clk);
       waited++;
       if (waited > limit) begin
@@ -503,68 +506,51 @@ module bry_reorder_tb #(
   endtask
 
   // Output monitors
-  function automatic void check_rows(longint t);
-    if (row1_due) begin
-      row1_due = 1'b0;
-      if (!(rows.valid && rows.row)) begin
-        if (!row1_old) error($sformatf("row 1 of %s missing after its row 0", flit_name(row1_id)));
-        if (rows.valid) error("row 0 released in the cycle after a clear");
-      end else begin
-        if (rows.slots !== row1_expect)
-          error($sformatf(
-                "row 1 of %s differs, seen tag %0d, slot 7 %h",
-                flit_name(
-                    row1_id
-                ),
-                rows.slots[31:0],
-                rows.slots[RowW-1-:SlotW]
-                ));
-        n_rows++;
-        last_row_cycle = t;
-        if (!row1_old) released_count++;
-      end
-      return;
-    end
-    if (rows.valid) begin
+  // Released flits: one whole flit a cycle at most, in order, no later than the model allows
+  function automatic void check_release(longint t);
+    if (rel_out.valid) begin
       release_t head;
       longint   ideal;
-      if (rows.row) begin
-        error("row 1 without a row 0");
-      end else if (t == clear_cycle + 1) begin
-        error("row 0 released in the cycle after a clear");
+      if (t == clear_cycle + 1) begin
+        error("flit released in the cycle after a clear");
       end else if (release_q.size() == 0) begin
         error($sformatf(
-              "row 0 released with nothing releasable, seen tag %0d seq %0d",
-              rows.slots[31:0],
-              rows.slots[63:32]
+              "flit released with nothing releasable, seen tag %0d seq %0d",
+              rel_out.slots[0][31:0],
+              rel_out.slots[0][63:32]
               ));
       end else begin
         head = release_q.pop_front();
-        ideal = (head.ready > last_ideal + 2) ? head.ready : last_ideal + 2;
+        ideal = (head.ready > last_ideal + 1) ? head.ready : last_ideal + 1;
         last_ideal = ideal;
         late_shown = 1'b0;
         if (t > ideal + ReleaseSlack)
           error($sformatf(
                 "%s released at %0d, due by %0d", flit_name(head.id), t, ideal + ReleaseSlack));
-        if (rows.slots !== flit_row0[head.id])
+        if (rel_out.slots !== {flit_row1[head.id][Row1W-1:0], flit_row0[head.id]})
           error($sformatf(
-                "row 0 differs: expected %s, seen tag %0d seq %0d session %0d",
+                "flit differs: expected %s, seen tag %0d seq %0d session %0d, row 1 tag %0d",
                 flit_name(
                     head.id
                 ),
-                rows.slots[31:0],
-                rows.slots[63:32],
-                rows.slots[95:64]
+                rel_out.slots[0][31:0],
+                rel_out.slots[0][63:32],
+                rel_out.slots[0][95:64],
+                rel_out.slots[SlotsPerRow][31:0]
                 ));
+        if (rel_out.seq !== wrap(flit_abs[head.id]))
+          error($sformatf("%s released with seq %0d", flit_name(head.id), rel_out.seq));
         if (first_row_cycle < 0) first_row_cycle = t;
-        row1_due = 1'b1;
-        row1_old = 1'b0;
-        row1_id = head.id;
-        row1_expect = flit_row1[head.id];
+        last_row_cycle = t;
+        n_rows++;
+        released_count++;
       end
+      release_run = (t == last_release_cycle + 1) ? release_run + 1 : 1;
+      if (release_run > longest_run) longest_run = release_run;
+      last_release_cycle = t;
     end else if (release_q.size() != 0 && t > clear_cycle + 1 && !late_shown) begin
       longint ideal;
-      ideal = (release_q[0].ready > last_ideal + 2) ? release_q[0].ready : last_ideal + 2;
+      ideal = (release_q[0].ready > last_ideal + 1) ? release_q[0].ready : last_ideal + 1;
       if (t > ideal + ReleaseSlack) begin
         error(
             $sformatf(
@@ -679,15 +665,15 @@ module bry_reorder_tb #(
     t = now();
     if (trace)
       $display(
-          "trace %0d: rx %b%b seq %0d, peer %b seq %0d, rows %b%b, ack %0d nak %b %0d %0d, nak_tx %b",
+          "trace %0d: rx %b%b seq %0d, peer %b seq %0d, release %b seq %0d, ack %0d nak %b %0d %0d, nak_tx %b",
           t,
           rx.valid,
           rx.row,
           rx.hdr.seq,
           peer.valid,
           peer.hdr.seq,
-          rows.valid,
-          rows.row,
+          rel_out.valid,
+          rel_out.seq,
           rxstate.ack,
           rxstate.nak_valid,
           rxstate.nak_mode,
@@ -696,13 +682,12 @@ module bry_reorder_tb #(
       );
     if (!rst_n) begin
       if (in_reset) begin
-        if (rows.valid) error("rows.valid during reset");
+        if (rel_out.valid) error("release valid during reset");
         if (peer.valid) error("peer.valid during reset");
         if (evt.nak_tx) error("nak_tx during reset");
         if (rxstate.nak_valid) error("nak_valid during reset");
       end
       in_reset = 1'b1;
-      row1_due = 1'b0;
       released_count = 0;
       last_ideal = -1000;
       peer_q.delete();
@@ -715,7 +700,11 @@ module bry_reorder_tb #(
         snap_lo  = snaps.size() - 1;
         while (snap_lo > 0 && snaps[snap_lo].cycle > t) snap_lo--;
       end
-      check_rows(t);
+      check_release(t);
+      if (u_dut.release_start && $countones(
+              u_dut.valid_q
+          ) == 1 && u_dut.in_data && u_dut.in_dist == SeqW'(1))
+        n_fill_behind++;
       check_peer(t);
       check_state(t);
       check_nak_event(t);
@@ -723,7 +712,6 @@ module bry_reorder_tb #(
         clear_cycle = t;
         released_count = 0;
         last_ideal = -1000;
-        row1_old = row1_due;
       end
     end
   end
@@ -875,8 +863,11 @@ module bry_reorder_tb #(
     base = Window;
     send(base + Depth);
     send(base + Depth - 1);
-    expect_state("flit Depth ahead dropped, Depth-1 ahead held", 1, NakRange, base,
-                 base + Depth - 2);
+    // At depth 2 the held flit is the one right after the gap, so the NAK is SINGLE
+    if (Depth > 2)
+      expect_state("flit Depth ahead dropped, Depth-1 ahead held", 1, NakRange, base,
+                   base + Depth - 2);
+    else expect_state("flit Depth ahead dropped, Depth-1 ahead held", 1, NakSingle, base, base + 1);
     send(base);
     if (Depth > 2)
       expect_state("first missing flit resent", 1, NakRange, base + 1, base + Depth - 2);
@@ -991,6 +982,123 @@ module bry_reorder_tb #(
     send(1);
     expect_state("flit 1 with a legal header", 0, NakSingle, 0, 1);
     expect_released("reserved credit channel", 2);
+  endtask
+
+  // The only held flit s-1 is read in the cycle that row 0 of s arrives
+  task automatic test_fillbehind();
+    int base;
+    int start_count;
+    start_count = n_fill_behind;
+    base = 0;
+    for (int round = 0; round < 4; round++) begin
+      send(base);
+      send(base + 2);
+      expect_state("one flit lost", 1, NakSingle, base + 1, base + 2);
+      send(base + 1);
+      send_range(base + 3, base + 7);
+      expect_state("gap filled, next flits one cycle behind the release", 0, NakSingle, 0,
+                   base + 7);
+      base += 8;
+    end
+    expect_released("fill behind a release", base);
+    $display("state: case reached %0d times", n_fill_behind - start_count);
+    if (n_fill_behind == start_count) error("no flit arrived one cycle behind the last held one");
+  endtask
+
+  // A flit 200 ahead of the release point is held at depth 256, then released in order
+  task automatic test_far();
+    int gap;
+    int far;
+    gap = 10;
+    far = gap + 200;
+    if (Depth <= 200 || Window <= 200) begin
+      error($sformatf(
+            "far needs ReorderDepth and the send window above 200, not %0d and %0d", Depth, Window
+            ));
+      return;
+    end
+    send_range(0, gap - 1);
+    send(far);
+    expect_state("flit 200 ahead held", 1, NakRange, gap, far - 1);
+    if (n_dropped != 0) error($sformatf("model dropped %0d flits", n_dropped));
+    send_range(gap + 1, far - 1);
+    expect_state("only the gap missing", 1, NakSingle, gap, far);
+    send(gap);
+    expect_state("gap filled", 0, NakSingle, 0, far);
+    expect_released("far ahead", far + 1);
+  endtask
+
+  // Flits dropped ahead of the buffer are NAK'd as soon as the gap below them fills
+  task automatic test_lagnak();
+    int gap;
+    int first_drop;
+    int last;
+    longint start;
+    bit seen;
+    int released_then;
+    gap = 5;
+    first_drop = gap + Depth;
+    last = gap + Window - 1;
+    if (Window <= Depth + 8) begin
+      error($sformatf("lagnak needs a send window above ReorderDepth + 8, not %0d", Window));
+      return;
+    end
+    send_range(0, gap - 1);
+    send_range(gap + 1, last);
+    expect_state("gap with a dropped range above the buffer", 1, NakSingle, gap, first_drop - 1);
+    send(gap);
+    start = now();
+    seen = 1'b0;
+    released_then = 0;
+    while (!seen && now() < start + StateLatency + 2) begin
+      @(negedge clk);
+      if (rxstate.nak_valid && rxstate.nak_mode == NakRange && rxstate.nak_seq == wrap(
+              first_drop
+          ) && rxstate.ack == wrap(
+              last
+          )) begin
+        seen = 1'b1;
+        released_then = released_count;
+      end
+    end
+    if (!seen) begin
+      error($sformatf(
+            "no RANGE NAK %0d..%0d within %0d cycles of the gap filling",
+            first_drop,
+            last,
+            StateLatency + 2
+            ));
+    end else begin
+      $display("state: RANGE NAK %0d..%0d shown %0d cycles after the gap filled, %0d flits out",
+               first_drop, last, now() - start, released_then);
+      if (released_then >= first_drop)
+        error($sformatf("release had reached %0d before the NAK", released_then));
+    end
+    expect_state("dropped range", 1, NakRange, first_drop, last);
+    send_range(first_drop, last);
+    expect_state("dropped range resent", 0, NakSingle, 0, last);
+    expect_released("dropped range", last + 1);
+  endtask
+
+  // A full buffer drains at one flit a cycle, also while new flits keep arriving
+  task automatic test_backlog();
+    int base;
+    base = 0;
+    for (int round = 0; round < 3; round++) begin
+      send_range(base, base + 2);
+      send_range(base + 4, base + 2 + Depth);
+      wait_drain();
+      longest_run = 0;
+      send(base + 3);
+      if (round == 2) send_range(base + 3 + Depth, base + 2 + 3 * Depth);
+      else wait_drain();
+      $display("rate: round %0d, %0d held flits, longest run %0d flits on consecutive cycles",
+               round, Depth - 1, longest_run);
+      if (longest_run < Depth)
+        error($sformatf("backlog of %0d left in runs of at most %0d cycles", Depth, longest_run));
+      base = (round == 2) ? base + 3 + 3 * Depth : base + 3 + Depth;
+    end
+    expect_released("backlog", base);
   endtask
 
   // Traffic with a loss, held flits and a backlog on the way out
@@ -1183,7 +1291,7 @@ module bry_reorder_tb #(
       end
       if (chance(idle_pct)) idle($urandom_range(4, 1));
       if (n_rows >= next_report) begin
-        $display("random: %0d rows checked at cycle %0d", n_rows, now());
+        $display("random: %0d flits checked at cycle %0d", n_rows, now());
         next_report += 1000;
       end
     end
@@ -1250,6 +1358,10 @@ module bry_reorder_tb #(
       "fullrate": test_fullrate();
       "handshake": test_handshake();
       "badhdr": test_badhdr();
+      "fillbehind": test_fillbehind();
+      "far": test_far();
+      "lagnak": test_lagnak();
+      "backlog": test_backlog();
       "clear": test_clear();
       "reset": test_reset();
       "random": begin
@@ -1275,7 +1387,7 @@ module bry_reorder_tb #(
     $display(
         "model: %0d held or cut through, %0d duplicates, %0d dropped ahead, %0d NULL, %0d ignored",
         n_accepted, n_duplicate, n_dropped, n_null, n_ignored);
-    $display("checked: %0d rows, %0d headers, %0d rxstate cycles, %0d NAK events, %0d hand values",
+    $display("checked: %0d flits, %0d headers, %0d rxstate cycles, %0d NAK events, %0d hand values",
              n_rows, n_headers, n_states, n_nak_events, n_expects);
     $display("model: %0d NAKs started, %0d sends waited for the release point", n_nak_model,
              n_waits);

@@ -26,13 +26,15 @@ mkdir -p "$build/logs"
 
 # Build one testbench per size. The C++ is compiled without optimization because each
 # run takes seconds and an optimized build of the 1,024-bit rows takes minutes.
-sizes=("full 10 128" "seq4 4 4" "seq5 5 4")
+# The 256-deep build sends within the product's window of 256 flits.
+sizes=("full 10 128 0" "deep 10 256 256" "seq4 4 4 0" "seq5 5 4 0" "seq4d2 4 2 0")
 for size in "${sizes[@]}"; do
-  read -r name seq_w depth <<< "$size"
+  read -r name seq_w depth window <<< "$size"
   echo "building $name: SeqW $seq_w, ReorderDepth $depth"
   verilator --binary --timing --assert -Wno-fatal -x-initial unique -x-assign unique \
-    --build-jobs 0 -CFLAGS -O0 --top-module bry_reorder_tb \
-    -GSeqW="$seq_w" -GReorderDepth="$depth" -Mdir "$build/$name" -o Vbry_reorder_tb \
+    --build-jobs "${BUILD_JOBS:-3}" -CFLAGS -O0 --top-module bry_reorder_tb \
+    -GSeqW="$seq_w" -GReorderDepth="$depth" -GSendWindow="$window" \
+    -Mdir "$build/$name" -o Vbry_reorder_tb \
     "${sources[@]}" > "$build/$name.build.log" 2>&1 \
     || { tail -30 "$build/$name.build.log"; fail "build of $name failed"; }
 done
@@ -77,6 +79,21 @@ for seed in 1 2 3; do run full random "$seed"; done
 for seed in 4 5; do run full storm "$seed"; done
 run full backtoback 6
 for seed in 7 8 9; do run full chaos "$seed"; done
+run full fillbehind 1
+run full lagnak 1
+run full backlog 1
+
+# Depth 256, with a flit 200 ahead held
+run deep far 1
+run deep single 1
+run deep range 1
+run deep wrap 1
+run deep fillbehind 1
+run deep backlog 1
+run deep clear 3
+for seed in 21 22; do run deep random "$seed"; done
+run deep storm 23
+run deep chaos 24
 
 # Small sizes, where wrap and the drop-ahead rule come quickly
 for size in seq4 seq5; do
@@ -95,7 +112,23 @@ for size in seq4 seq5; do
   for seed in 14 15; do run "$size" storm "$seed"; done
   run "$size" backtoback 16
   for seed in 17 18 19 20; do run "$size" chaos "$seed"; done
+  run "$size" fillbehind 1
+  run "$size" backlog 1
 done
+
+# Depth 2, the formal harness's drop-path size. The directed tests whose hand-worked values
+# assume four or more held flits (single, range, wrap, dup, tail, fillbehind) are not run here.
+run seq4d2 ahead 1
+run seq4d2 fullrate 1
+run seq4d2 handshake 1
+run seq4d2 badhdr 1
+run seq4d2 clear 3
+run seq4d2 reset 5
+run seq4d2 backlog 1
+for seed in 31 32 33; do run seq4d2 random "$seed"; done
+for seed in 34 35; do run seq4d2 storm "$seed"; done
+run seq4d2 backtoback 36
+for seed in 37 38 39; do run seq4d2 chaos "$seed"; done
 
 [ "$failed" -eq 0 ] || echo "failed: ${failures[*]}"
 echo "$passed passed, $failed failed"
