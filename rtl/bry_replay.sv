@@ -2,7 +2,8 @@
 
 module bry_replay #(
     parameter int unsigned SeqW = 10,
-    parameter int unsigned ReplayDepth = 128
+    parameter int unsigned ReplayDepth = 128,
+    parameter int unsigned SlotW = bry_pkg::SlotW
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -15,9 +16,6 @@ module bry_replay #(
           bry_event_if.replay evt
 );
 
-  import bry_pkg::RowW;
-  import bry_pkg::SlotW;
-  import bry_pkg::RowSeqLsb;
   import bry_pkg::LinkRun;
   import bry_pkg::FlitData;
   import bry_pkg::FlitNull;
@@ -30,6 +28,8 @@ module bry_replay #(
   import bry_pkg::ChB;
 
   localparam int unsigned HdrSeqW = bry_pkg::SeqW;
+  localparam int unsigned RowW = bry_pkg::SlotsPerRow * SlotW;
+  localparam int unsigned RowSeqLsb = 7 * SlotW;
   localparam int unsigned SpaceWindow = 1 << (SeqW - 2);
   localparam int unsigned Window = (2 * ReplayDepth < SpaceWindow) ? 2 * ReplayDepth : SpaceWindow;
   localparam int unsigned MapW = $clog2(Window);
