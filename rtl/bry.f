@@ -18,6 +18,7 @@ rtl/if/bry_event_if.sv
 rtl/prim/bry_ram_1r1w.sv
 rtl/prim/bry_ram_1rw.sv
 rtl/prim/bry_fifo.sv
+rtl/prim/bry_fifo_2w.sv
 rtl/prim/bry_skid.sv
 rtl/bry_axi_sub_legal.sv
 rtl/bry_axi_sub_first.sv
@@ -40,6 +41,8 @@ rtl/bry_protect.sv
 rtl/bry_replay_scan.sv
 rtl/bry_replay.sv
 rtl/bry_reorder.sv
+rtl/bry_unpack_parse.sv
+rtl/bry_unpack_place.sv
 rtl/bry_unpack.sv
 rtl/bry_lsm_counter.sv
 rtl/bry_lsm_regs.sv

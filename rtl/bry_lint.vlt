@@ -7,3 +7,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bry_peer_if.sv" -match "*'hdr'*"
 // bry_axi_mgr drives WLAST from the AW length, and its bound checker compares
 // the two, so the flag carried with each W beat is not used by the logic.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bry_w_if.sv" -match "*'last'*"
+
+// The sequence number of a released flit is read only by the bound reorder
+// checker, because bry_unpack needs only the order of arrival.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bry_release_if.sv" -match "*'seq'*"
