@@ -220,7 +220,7 @@ It is placed wherever no message can start, for example after the one header
 of each tag that a row allows, or at the end of a flit when nothing more is
 staged. It never appears inside a message, and the receiver skips each PAD
 slot on its own. Tags 6 and 7 are reserved. A receiver skips such a slot
-and counts a protocol error, at most one for each row.
+and counts a protocol error, at most one for each flit.
 
 =======  ===  ================  ===============================
 Message  Tag  Slots             Content
@@ -344,6 +344,36 @@ a W message whose ``last`` flag disagrees with the AW length is a protocol
 violation by the far side. A sender never places two headers of one tag in a
 row, and the receiver does not check it. No receive-buffer entry leaves, and
 no credit is returned, in the cycle of a clear.
+
+Receive buffers
+~~~~~~~~~~~~~~~
+
+``bry_unpack`` takes a whole flit from ``bry_reorder`` in any cycle and never
+stalls it, because the credits guarantee room in every receive buffer. It finds
+the message boundaries of the flit, writes every R or W beat whose last slot is
+in the flit to its buffer, and pushes every AW, AR and B slot to its queue. A
+flit completes at most two beats, and a row holds at most one header of each
+tag, so each buffer and queue takes at most two writes per cycle.
+
+Each buffer and queue is built as two banks of half its depth. Writes
+alternate between the two banks by the buffer's own write index, so two
+entries written in one cycle always land in different banks. Reads alternate
+in the same order, at up to one entry per cycle, and you see the entries of a
+buffer in the order of their messages in the slot stream. ``RBufBeats``,
+``WBufBeats`` and ``QueueDepth`` must therefore be even.
+
+=======  ==========================  =================================================
+Buffer   Banks                       Entry
+=======  ==========================  =================================================
+R        2 x ``RBufBeats`` / 2       Data, RID, RRESP and RLAST of one beat
+W        2 x ``WBufBeats`` / 2       Data, strobes (all ones for a full beat), WLAST
+AW, AR   2 x ``QueueDepth`` / 2      Every address-channel field
+B        2 x ``QueueDepth`` / 2      BID and BRESP
+=======  ==========================  =================================================
+
+A beat or request whose last slot is in a flit released in cycle n reaches the
+head of an empty buffer in cycle n+6. Each handshake at a buffer head frees
+one entry, which is returned as a credit (see Credits).
 
 Credits
 -------
