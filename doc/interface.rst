@@ -405,20 +405,42 @@ held flit. That is 256 at the default sizes, half of the space that the
 receiver treats as "ahead".
 
 The receiver keeps a release point, the next sequence number it will release.
-The release point moves past a flit when its release starts, at most 3
-cycles before its row 1 leaves on the released-row interface.
-``ReorderDepth`` must be a power of two no larger than 2^(SeqW-2). For a DATA flit with sequence s, let d = (s - release point) modulo
-2^SeqW:
+``ReorderDepth`` must be a power of two from 2 to 2^(SeqW-2). For a DATA flit
+with sequence s, let d = (s - release point) modulo 2^SeqW:
 
-* d at or above 2^(SeqW-1) is a duplicate and is dropped;
-* d below ``ReorderDepth`` is accepted, straight to release when d is 0 and
-  nothing is held, otherwise held at s modulo ``ReorderDepth``;
-* any other d is dropped, and its range is reported in a RANGE NAK once the
-  release point reaches it.
+* d at or above 2^(SeqW-1) is a duplicate and is dropped, as is a second copy
+  of a held flit;
+* d below ``ReorderDepth`` is accepted and, unless it passes straight through,
+  held at s modulo ``ReorderDepth``;
+* any other d is dropped.
+
+Every flit less than ``ReorderDepth`` ahead of the release point can be held,
+so a dropped flit becomes the lowest missing one as soon as every flit below it
+has arrived. It is then reported in a RANGE NAK at once, while release may
+still be working through the flits below it.
+
+Held flits sit in two row banks of ``ReorderDepth`` entries, row 0 in one and
+row 1 in the other, with the sequence number in slot position 7 of row 1. A
+flit passes straight through only if d is 0, nothing is held and no buffer read
+is in flight when its row 0 arrives. It leaves on ``bry_release_if`` in the
+cycle after its row 1. Every other accepted flit goes through the buffer, both
+rows. While the flit at the release point is held and its row 1 has been
+written, both banks are read at its entry, one flit every cycle, and the flit
+leaves 2 cycles after its read. The release point moves past a flit when its
+read starts or when its row 0 passes straight through, 2 cycles before the flit
+leaves.
+
+At most one flit leaves per cycle, with its 15 slots and its sequence number,
+and its sequence number is that of the flit before plus one, starting from 0
+after a clear. Release from the buffer runs at up to twice the rate at which
+the link delivers flits, which lets a backlog behind a filled gap drain while
+new flits keep arriving.
 
 The NAK reports the lowest missing sequence number. It is SINGLE when
 ``nak_seq+1`` has arrived, or when ``nak_seq`` is the last sequence number
-known to have been sent. It is RANGE otherwise. A NULL flit's ``seq`` tells
+known to have been sent. It is RANGE otherwise. The ack and NAK fields
+describe what has been received, not what has been released, so held flits do
+not hold back the far sender's window. A NULL flit's ``seq`` tells
 the receiver the last sequence number sent (``seq-1``), so a lost tail is
 reported too. A NULL flit whose ``seq`` lies behind what was received is
 ignored. NULL and DATA flits are used for sequencing only under the same
@@ -444,7 +466,7 @@ The sender counts a protocol error for an ack or NAK beyond the last sequence
 number sent, and for a NAK outside the window or for a sequence it does not
 hold.
 
-The transmitted receive state can trail the released rows by up to two
+The transmitted receive state can trail the released flits by up to two
 cycles, so a header may still NAK a flit that has just been released. The
 sender holds that flit until it is acknowledged, so the cost is at most one
 duplicate resend, which the receiver drops.
@@ -452,7 +474,7 @@ duplicate resend, which the receiver drops.
 A received header reaches the replay unit, the packer and the link state
 machine at most 4 cycles after its row 0 leaves ``bry_protect``. The
 receive state in transmitted headers reflects a flit at most 8 cycles after
-its row 1. No released row is presented in the cycle after a clear.
+its row 1. No flit is released in the cycle after a clear.
 
 Link-state handshake
 --------------------

@@ -6,3 +6,4 @@ dv/sva/bry_unpack_sva.sv
 dv/sva/bry_lsm_sva.sv
 dv/sva/bry_replay_sva.sv
 dv/sva/bry_reorder_sva.sv
+dv/sva/bry_link_stats.sv
