@@ -286,7 +286,10 @@ module bry_unpack_place
   //
   // The last data slot of a beat sits at pos, so its first data slot is
   // window entry pos + 1 and its strobe slot, when present, entry pos.
+  // Lane 1 ends at least eight slots after lane 0, at slot 8 or later, so its
+  // slots all lie in this flit and its select covers only those seven ends.
   lane_t [1:0] lane_q;
+  logic [PosW-2:0] lane1_end;
   logic [1:0][BeatSlots-1:0][SlotW-1:0] beat_data;
   logic [1:0][StrbW-1:0] beat_strb;
   logic [1:0][RWordW-1:0] lane_r_word;
@@ -295,13 +298,17 @@ module bry_unpack_place
   logic [1:0] lane_w;
 
   assign lane_q = {lane1_q, lane0_q};
+  assign lane1_end = lane1_q.pos[PosW-2:0];
 
   always_comb begin
+    for (int m = 0; m < BeatSlots; m++) begin
+      beat_data[0][m] = window[WinW'(lane0_q.pos)+WinW'(m)+1'b1];
+      beat_data[1][m] = e_slots[PosW'(lane1_end)+PosW'(m)+1'b1];
+    end
+    beat_strb[0] = lane0_q.strobe ? window[lane0_q.pos] : '1;
+    beat_strb[1] = lane1_q.strobe ? e_slots[lane1_end] : '1;
+
     for (int l = 0; l < 2; l++) begin
-      for (int m = 0; m < BeatSlots; m++) begin
-        beat_data[l][m] = window[WinW'(lane_q[l].pos)+WinW'(m)+1'b1];
-      end
-      beat_strb[l] = lane_q[l].strobe ? window[lane_q[l].pos] : '1;
       lane_r_word[l] = {lane_q[l].last, lane_q[l].resp, lane_q[l].id, beat_data[l]};
       lane_w_word[l] = {lane_q[l].last, beat_strb[l], beat_data[l]};
       lane_r[l] = lane_q[l].valid && !lane_q[l].is_w;

@@ -13,59 +13,61 @@ module bry_unpack_sva
     localparam int unsigned QCountW     = $clog2(QueueDepth + 1),
     localparam int unsigned WWordW      = 1 + StrbW + DataW
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  clear,
-    input logic                                  parse_valid,
-    input logic    [SlotsPerFlit-1:0][SlotW-1:0] parse_slots,
-    input logic    [SlotsPerFlit-1:0]            parse_hdr,
-    input logic    [       SpanW-1:0]            parse_skip_in,
-    input logic    [       SpanW-1:0]            parse_skip_out,
-    input logic                                  proto_err,
-    input logic    [             1:0]            r_push,
-    input logic    [             1:0]            r_room,
-    input logic    [             1:0]            r_bank_push0,
-    input logic    [             1:0]            r_bank_push1,
-    input logic    [     RCountW-1:0]            r_count,
-    input logic    [             1:0]            w_push,
-    input logic    [             1:0]            w_room,
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   clear,
+    input logic                                   parse_valid,
+    input logic    [SlotsPerFlit-1:0][ SlotW-1:0] parse_slots,
+    input logic    [SlotsPerFlit-1:0]             parse_hdr,
+    input logic    [       SpanW-1:0]             parse_skip_in,
+    input logic    [       SpanW-1:0]             parse_skip_out,
+    input logic                                   proto_err,
+    input logic                                   lane1_valid,
+    input logic    [             3:0]             lane1_pos,
+    input logic    [             1:0]             r_push,
+    input logic    [             1:0]             r_room,
+    input logic    [             1:0]             r_bank_push0,
+    input logic    [             1:0]             r_bank_push1,
+    input logic    [     RCountW-1:0]             r_count,
+    input logic    [             1:0]             w_push,
+    input logic    [             1:0]             w_room,
     input logic    [             1:0][WWordW-1:0] w_word,
-    input logic    [             1:0]            w_bank_push0,
-    input logic    [             1:0]            w_bank_push1,
-    input logic    [     WCountW-1:0]            w_count,
-    input logic    [             1:0]            aw_push,
-    input logic    [             1:0]            aw_room,
-    input logic    [             1:0]            aw_bank_push0,
-    input logic    [             1:0]            aw_bank_push1,
-    input logic    [     QCountW-1:0]            aw_count,
-    input logic    [             1:0]            ar_push,
-    input logic    [             1:0]            ar_room,
-    input logic    [             1:0]            ar_bank_push0,
-    input logic    [             1:0]            ar_bank_push1,
-    input logic    [     QCountW-1:0]            ar_count,
-    input logic    [             1:0]            b_push,
-    input logic    [             1:0]            b_room,
-    input logic    [             1:0]            b_bank_push0,
-    input logic    [             1:0]            b_bank_push1,
-    input logic    [     QCountW-1:0]            b_count,
-    input logic                                  r_valid,
-    input logic                                  r_ready,
-    input logic    [       DataW-1:0]            r_data,
-    input r_side_t                               r_side,
-    input logic                                  w_valid,
-    input logic                                  w_ready,
-    input logic    [       DataW-1:0]            w_data,
-    input logic    [       StrbW-1:0]            w_strb,
-    input logic                                  w_last,
-    input logic                                  aw_valid,
-    input logic                                  aw_ready,
-    input axi_ax_t                               aw_ax,
-    input logic                                  ar_valid,
-    input logic                                  ar_ready,
-    input axi_ax_t                               ar_ax,
-    input logic                                  b_valid,
-    input logic                                  b_ready,
-    input axi_b_t                                b_b
+    input logic    [             1:0]             w_bank_push0,
+    input logic    [             1:0]             w_bank_push1,
+    input logic    [     WCountW-1:0]             w_count,
+    input logic    [             1:0]             aw_push,
+    input logic    [             1:0]             aw_room,
+    input logic    [             1:0]             aw_bank_push0,
+    input logic    [             1:0]             aw_bank_push1,
+    input logic    [     QCountW-1:0]             aw_count,
+    input logic    [             1:0]             ar_push,
+    input logic    [             1:0]             ar_room,
+    input logic    [             1:0]             ar_bank_push0,
+    input logic    [             1:0]             ar_bank_push1,
+    input logic    [     QCountW-1:0]             ar_count,
+    input logic    [             1:0]             b_push,
+    input logic    [             1:0]             b_room,
+    input logic    [             1:0]             b_bank_push0,
+    input logic    [             1:0]             b_bank_push1,
+    input logic    [     QCountW-1:0]             b_count,
+    input logic                                   r_valid,
+    input logic                                   r_ready,
+    input logic    [       DataW-1:0]             r_data,
+    input r_side_t                                r_side,
+    input logic                                   w_valid,
+    input logic                                   w_ready,
+    input logic    [       DataW-1:0]             w_data,
+    input logic    [       StrbW-1:0]             w_strb,
+    input logic                                   w_last,
+    input logic                                   aw_valid,
+    input logic                                   aw_ready,
+    input axi_ax_t                                aw_ax,
+    input logic                                   ar_valid,
+    input logic                                   ar_ready,
+    input axi_ax_t                                ar_ax,
+    input logic                                   b_valid,
+    input logic                                   b_ready,
+    input axi_b_t                                 b_b
 );
 
   // Walk the slot stream one slot at a time
@@ -195,14 +197,17 @@ module bry_unpack_sva
   a_one_b_per_row :
   assert property (@(posedge clk) disable iff (!rst_n || clear) parse_valid |-> ref_b <= 2);
   a_rows_aw :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-      parse_valid |-> int'($countones(ref_aw_row)) == ref_aw);
+  assert property (@(posedge clk) disable iff (!rst_n || clear) parse_valid |-> int'($countones(
+      ref_aw_row
+  )) == ref_aw);
   a_rows_ar :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-      parse_valid |-> int'($countones(ref_ar_row)) == ref_ar);
+  assert property (@(posedge clk) disable iff (!rst_n || clear) parse_valid |-> int'($countones(
+      ref_ar_row
+  )) == ref_ar);
   a_rows_b :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-      parse_valid |-> int'($countones(ref_b_row)) == ref_b);
+  assert property (@(posedge clk) disable iff (!rst_n || clear) parse_valid |-> int'($countones(
+      ref_b_row
+  )) == ref_b);
 
   // Keep one cycle of reference history for the write stage
   int unsigned ref_r_beats_q;
@@ -250,6 +255,10 @@ module bry_unpack_sva
   // Flag a reserved tag, and only then
   a_rsvd_flagged :
   assert property (@(posedge clk) disable iff (!rst_n || clear) proto_err == ref_rsvd_q);
+
+  // The second beat of a flit ends in its second row
+  a_lane1_late :
+  assert property (@(posedge clk) disable iff (!rst_n) lane1_valid |-> lane1_pos >= 4'(SlotsPerRow));
 
   // Port 1 of a buffer is written only with port 0
   a_r_in_order :
@@ -387,6 +396,8 @@ bind bry_unpack bry_unpack_sva #(
     .parse_skip_in (parse_skip_in),
     .parse_skip_out(parse_skip_out),
     .proto_err     (proto_err),
+    .lane1_valid   (u_place.lane1_q.valid),
+    .lane1_pos     (u_place.lane1_q.pos),
     .r_push        (r_push),
     .r_room        (r_room),
     .r_bank_push0  (u_r_buf.bank_push0),
