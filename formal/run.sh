@@ -8,6 +8,8 @@ build="${2:-build/formal}"
 formal_dir="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
 all_proofs="axi_sub_handshake axi_mgr_handshake seq_order credit_bound resp_bound"
 
+max_jobs="${FORMAL_JOBS:-3}"
+
 mkdir -p "$build"
 build="$(cd "$build" && pwd)"
 export TMPDIR=/tmp
@@ -55,7 +57,7 @@ describe() {
       if [[ "$engine" == abc\ pdr* ]]; then
         echo "$task: unbounded, $engine, ${seconds} s"
       else
-        echo "$task: k-induction, $engine, ${seconds} s"
+        echo "$task: unbounded (k-induction), $engine, ${seconds} s"
       fi
       ;;
     bmc) echo "$task: bounded, depth $depth, $engine, ${seconds} s" ;;
@@ -91,14 +93,19 @@ for name in $proofs; do
     continue
   fi
 
-  # Start every task of the proof
+  # Start the tasks of the proof, at most max_jobs at a time
   echo "$name: running $(sby_tasks "$file" | paste -sd' ' -)"
   for task in $(sby_tasks "$file"); do
     workdir="$build/${name}_$task"
+    while (($(jobs -rp | wc -l) >= max_jobs)); do
+      wait -n
+    done
+    echo "$name: starting $task"
     (
       start=$SECONDS
       cd "$formal_dir" && sby -f -d "$workdir" "$file" "$task" >"$build/${name}_$task.log" 2>&1
       echo $((SECONDS - start)) >"$build/${name}_$task.seconds"
+      echo "$name: $task finished after $((SECONDS - start)) s"
     ) &
   done
   wait
@@ -114,7 +121,8 @@ for name in $proofs; do
     fi
     seconds="$(cat "$build/${name}_$task.seconds" 2>/dev/null || echo 0)"
     if [[ "$status" == "PASS" ]]; then
-      details+=("$(describe "$file" "$task" "$seconds")")
+      # Read the options that the task ran with, not the .sby as it is now
+      details+=("$(describe "$workdir/config.sby" "$task" "$seconds")")
     else
       verdict="FAIL"
       details+=("$task: $status, see $build/${name}_$task.log")
