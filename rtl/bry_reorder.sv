@@ -247,7 +247,6 @@ module bry_reorder #(
   // Register the released flit from both banks or straight from the input. Row 0 of a flit that
   // passes straight through is loaded a cycle ahead of its row 1, which is safe because no buffer
   // read lands in either of those cycles.
-  logic out_valid_d;
   logic out_row0_load;
   logic out_row1_load;
   logic out_valid_q;
@@ -257,13 +256,12 @@ module bry_reorder #(
 
   assign out_row0_load = ram_out_q || cut;
   assign out_row1_load = ram_out_q || (cut_row1_q && row1_in);
-  assign out_valid_d   = out_row1_load && !link.clear;
 
   always_ff @(posedge clk) begin
     if (!rst_n || link.clear) begin
       out_valid_q <= 1'b0;
     end else begin
-      out_valid_q <= out_valid_d;
+      out_valid_q <= out_row1_load;
     end
   end
 
