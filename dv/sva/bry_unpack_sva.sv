@@ -360,12 +360,22 @@ module bry_unpack_sva
   c_reserved_tag :
   cover property (@(posedge clk) disable iff (!rst_n) proto_err);
 
-  for (genvar k = 1; k <= MaxMsgBeats; k++) begin : g_len
-    c_r_len :
-    cover property (@(posedge clk) disable iff (!rst_n || clear) parse_valid && ref_r_len[k]);
-    c_w_len :
-    cover property (@(posedge clk) disable iff (!rst_n || clear) parse_valid && ref_w_len[k]);
-  end
+  c_r_len1 :
+  cover property (@(posedge clk) disable iff (!rst_n || clear) parse_valid && ref_r_len[1]);
+  c_r_len2 :
+  cover property (@(posedge clk) disable iff (!rst_n || clear) parse_valid && ref_r_len[2]);
+  c_r_len3 :
+  cover property (@(posedge clk) disable iff (!rst_n || clear) parse_valid && ref_r_len[3]);
+  c_r_len4 :
+  cover property (@(posedge clk) disable iff (!rst_n || clear) parse_valid && ref_r_len[4]);
+  c_w_len1 :
+  cover property (@(posedge clk) disable iff (!rst_n || clear) parse_valid && ref_w_len[1]);
+  c_w_len2 :
+  cover property (@(posedge clk) disable iff (!rst_n || clear) parse_valid && ref_w_len[2]);
+  c_w_len3 :
+  cover property (@(posedge clk) disable iff (!rst_n || clear) parse_valid && ref_w_len[3]);
+  c_w_len4 :
+  cover property (@(posedge clk) disable iff (!rst_n || clear) parse_valid && ref_w_len[4]);
 
   // Every queue starts empty after reset, so reaching its depth covers the
   // run from empty to full.
