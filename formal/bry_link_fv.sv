@@ -41,32 +41,11 @@ module bry_link_fv #(
 
   import bry_pkg::*;
 
-  localparam int unsigned IndexW = SeqW + 1;
-  localparam int unsigned Tags = 2 ** IndexW;
-  localparam int unsigned SigW = 8;
   localparam int unsigned WriteW = LenW;
   localparam int unsigned CountW = $clog2(MaxOutstanding + 1);
   localparam int unsigned PendW = 8;
   localparam int unsigned AgeW = $clog2(RespBound + 2);
   localparam int unsigned PhaseW = $clog2(HandshakeCycles + 2);
-
-  typedef logic [SigW-1:0] sig_t;
-
-  // Fold the low bits of every slot of a row into a signature
-  function automatic sig_t row_sig(input logic [RowW-1:0] slots);
-    sig_t sig;
-    sig = '0;
-    for (int slot = 0; slot < SlotsPerRow; slot++) begin
-      sig = sig ^ slots[slot*SlotW+:SigW] ^ slots[slot*SlotW+SigW+:SigW];
-      sig = {sig[SigW-2:0], sig[SigW-1]};
-    end
-    return sig;
-  endfunction
-
-  // Tell row 0 from row 1
-  function automatic sig_t rotate(input sig_t sig);
-    return {sig[SigW-4:0], sig[SigW-1:SigW-3]};
-  endfunction
 
   // Reset in the first cycle
   logic started_q = 1'b0;
@@ -111,8 +90,6 @@ module bry_link_fv #(
   bry_link_if link[2] ();
   bry_flit_if tx[2] ();
   bry_flit_if rx[2] ();
-  bry_payload_if sent[2] ();
-  bry_row_if released[2] ();
 
   // Per-side observations for the properties
   logic [1:0] s_aw_fire;
@@ -169,7 +146,6 @@ module bry_link_fv #(
     assign link[side].resp_weight = resp_weight_q;
     assign link[side].nak_holdoff = nak_holdoff_q;
     assign link[side].replay_timeout = replay_timeout_q;
-    assign sent[side].ready = 1'b1;
 
     assign s_aw = '{
             region: '0,
@@ -249,8 +225,6 @@ module bry_link_fv #(
         .m_rlast  (m_rlast),
         .tx       (tx[side]),
         .rx       (rx[side]),
-        .sent     (sent[side]),
-        .released (released[side]),
         .link     (link[side])
     );
 
@@ -370,120 +344,25 @@ module bry_link_fv #(
     assume property (@(posedge clk) s_arlen[side] < LenW'(2 ** LenBits));
   end
 
-  // Channel, one register stage, drops whole flits
-  logic [1:0] drop_seen_q;
-
+  // Channel that loses or spoils whole flits
   for (genvar side = 0; side < 2; side++) begin : g_channel
-    localparam int unsigned Far = 1 - side;
+    logic data_lost;
+    logic [bry_pkg::SeqW-1:0] lost_seq;
 
-    logic valid_q;
-    logic row_q;
-    flit_hdr_t hdr_q;
-    logic [RowW-1:0] slots_q;
-    logic drop_flit_q;
-    logic drop_now;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        valid_q <= 1'b0;
-        row_q   <= 1'b0;
-      end else begin
-        valid_q <= tx[side].valid;
-        row_q   <= tx[side].row;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      hdr_q   <= tx[side].hdr;
-      slots_q <= tx[side].slots;
-    end
-
-    // Decide once per flit, on row 0
-    assign drop_now = row_q ? drop_flit_q : drop[side];
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        drop_flit_q <= 1'b0;
-      end else if (valid_q && !row_q) begin
-        drop_flit_q <= drop[side];
-      end
-    end
-
-    // Remember a dropped DATA flit
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        drop_seen_q[side] <= 1'b0;
-      end else if (valid_q && !row_q && drop[side] && hdr_q.flit_type == FlitData) begin
-        drop_seen_q[side] <= 1'b1;
-      end
-    end
-
-    assign rx[Far].valid = valid_q && !drop_now;
-    assign rx[Far].row   = row_q;
-    assign rx[Far].hdr   = hdr_q;
-    assign rx[Far].slots = slots_q;
-
-    if (CleanChannel) begin : g_clean
-      m_no_drop :
-      assume property (@(posedge clk) !drop[side]);
-    end
-  end
-
-  // Tag each sequenced flit at the sender and check it at the far reorder output
-  for (genvar side = 0; side < 2; side++) begin : g_order
-    localparam int unsigned Far = 1 - side;
-
-    sig_t [Tags-1:0] sent_sig_q;
-    sig_t sent_row0_q;
-    sig_t released_row0_q;
-    sig_t released_sig;
-    logic [IndexW-1:0] sent_count_q;
-    logic [IndexW-1:0] released_count_q;
-    logic [IndexW-1:0] in_flight;
-    logic flit_released;
-
-    assign in_flight = sent_count_q - released_count_q;
-    assign released_sig = released_row0_q ^ row_sig(released[Far].slots);
-    assign flit_released = released[Far].valid && released[Far].row;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        sent_count_q <= '0;
-        released_count_q <= '0;
-      end else begin
-        if (sent[side].valid && sent[side].row) begin
-          sent_count_q <= sent_count_q + 1'b1;
-        end
-        if (flit_released) begin
-          released_count_q <= released_count_q + 1'b1;
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (sent[side].valid && !sent[side].row) begin
-        sent_row0_q <= rotate(row_sig(sent[side].slots));
-      end
-      if (sent[side].valid && sent[side].row) begin
-        sent_sig_q[sent_count_q] <= sent_row0_q ^ row_sig(sent[side].slots);
-      end
-      if (released[Far].valid && !released[Far].row) begin
-        released_row0_q <= rotate(row_sig(released[Far].slots));
-      end
-    end
-
-    // Every released flit was sent, is the next one in order, and has its content
-    a_release_sent :
-    assert property (@(posedge clk) !(rst_n && flit_released) || in_flight != '0);
-    a_release_order :
-    assert property (@(posedge clk) !(rst_n && flit_released) ||
-        released_sig == sent_sig_q[released_count_q]);
-    a_tag_room :
-    assert property (@(posedge clk) !rst_n || in_flight != IndexW'(Tags - 1));
-
-    c_release_after_drop :
-    cover property (@(posedge clk) rst_n && flit_released && drop_seen_q[side] &&
-        released_count_q == IndexW'(3));
+    bry_fv_channel #(
+        .SlotW(SlotW),
+        .Clean(CleanChannel)
+    ) u_channel (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .spoil     (drop[side]),
+        .junk_hdr  ('0),
+        .junk_slots('0),
+        .tx        (tx[side]),
+        .rx        (rx[1-side]),
+        .data_lost (data_lost),
+        .lost_seq  (lost_seq)
+    );
   end
 
   // Credits: the sender never counts more in use than the far pool, and the far buffer

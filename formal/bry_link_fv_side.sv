@@ -9,53 +9,51 @@ module bry_link_fv_side #(
     parameter int unsigned QueueDepth = 4,
     parameter int unsigned MaxOutstanding = 2
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   s_awvalid,
-    output logic                                   s_awready,
-    input  bry_pkg::axi_ax_t                       s_aw,
-    input  logic                                   s_wvalid,
-    output logic                                   s_wready,
-    input  logic              [bry_pkg::DataW-1:0] s_wdata,
-    input  logic              [bry_pkg::StrbW-1:0] s_wstrb,
-    input  logic                                   s_wlast,
-    output logic                                   s_bvalid,
-    input  logic                                   s_bready,
-    output bry_pkg::axi_b_t                        s_b,
-    input  logic                                   s_arvalid,
-    output logic                                   s_arready,
-    input  bry_pkg::axi_ax_t                       s_ar,
-    output logic                                   s_rvalid,
-    input  logic                                   s_rready,
-    output logic              [  bry_pkg::IdW-1:0] s_rid,
-    output logic              [bry_pkg::DataW-1:0] s_rdata,
-    output logic              [               1:0] s_rresp,
-    output logic                                   s_rlast,
-    output logic                                   m_awvalid,
-    input  logic                                   m_awready,
-    output bry_pkg::axi_ax_t                       m_aw,
-    output logic                                   m_wvalid,
-    input  logic                                   m_wready,
-    output logic              [bry_pkg::DataW-1:0] m_wdata,
-    output logic              [bry_pkg::StrbW-1:0] m_wstrb,
-    output logic                                   m_wlast,
-    input  logic                                   m_bvalid,
-    output logic                                   m_bready,
-    input  bry_pkg::axi_b_t                        m_b,
-    output logic                                   m_arvalid,
-    input  logic                                   m_arready,
-    output bry_pkg::axi_ax_t                       m_ar,
-    input  logic                                   m_rvalid,
-    output logic                                   m_rready,
-    input  logic              [  bry_pkg::IdW-1:0] m_rid,
-    input  logic              [bry_pkg::DataW-1:0] m_rdata,
-    input  logic              [               1:0] m_rresp,
-    input  logic                                   m_rlast,
-           bry_flit_if.src                         tx,
-           bry_flit_if.dst                         rx,
-           bry_payload_if.src                      sent,
-           bry_row_if.src                          released,
-           bry_link_if.dst                         link
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  s_awvalid,
+    output logic                                  s_awready,
+    input  bry_pkg::axi_ax_t                      s_aw,
+    input  logic                                  s_wvalid,
+    output logic                                  s_wready,
+    input  logic             [bry_pkg::DataW-1:0] s_wdata,
+    input  logic             [bry_pkg::StrbW-1:0] s_wstrb,
+    input  logic                                  s_wlast,
+    output logic                                  s_bvalid,
+    input  logic                                  s_bready,
+    output bry_pkg::axi_b_t                       s_b,
+    input  logic                                  s_arvalid,
+    output logic                                  s_arready,
+    input  bry_pkg::axi_ax_t                      s_ar,
+    output logic                                  s_rvalid,
+    input  logic                                  s_rready,
+    output logic             [  bry_pkg::IdW-1:0] s_rid,
+    output logic             [bry_pkg::DataW-1:0] s_rdata,
+    output logic             [               1:0] s_rresp,
+    output logic                                  s_rlast,
+    output logic                                  m_awvalid,
+    input  logic                                  m_awready,
+    output bry_pkg::axi_ax_t                      m_aw,
+    output logic                                  m_wvalid,
+    input  logic                                  m_wready,
+    output logic             [bry_pkg::DataW-1:0] m_wdata,
+    output logic             [bry_pkg::StrbW-1:0] m_wstrb,
+    output logic                                  m_wlast,
+    input  logic                                  m_bvalid,
+    output logic                                  m_bready,
+    input  bry_pkg::axi_b_t                       m_b,
+    output logic                                  m_arvalid,
+    input  logic                                  m_arready,
+    output bry_pkg::axi_ax_t                      m_ar,
+    input  logic                                  m_rvalid,
+    output logic                                  m_rready,
+    input  logic             [  bry_pkg::IdW-1:0] m_rid,
+    input  logic             [bry_pkg::DataW-1:0] m_rdata,
+    input  logic             [               1:0] m_rresp,
+    input  logic                                  m_rlast,
+           bry_flit_if.src                        tx,
+           bry_flit_if.dst                        rx,
+           bry_link_if.dst                        link
 );
 
   import bry_pkg::*;
@@ -69,7 +67,7 @@ module bry_link_fv_side #(
   bry_payload_if payload ();
   bry_peer_if peer ();
   bry_rxstate_if rxstate ();
-  bry_row_if rows ();
+  bry_release_if released ();
   bry_r_if r_rx ();
   bry_b_if b_rx ();
   bry_ax_if aw_rx ();
@@ -77,14 +75,6 @@ module bry_link_fv_side #(
   bry_w_if w_rx ();
   bry_credit_if credit ();
   bry_event_if events ();
-
-  // Mirror accepted payload rows and released rows for the checkers
-  assign sent.valid = payload.valid && payload.ready;
-  assign sent.row = payload.row;
-  assign sent.slots = payload.slots;
-  assign released.valid = rows.valid;
-  assign released.row = rows.row;
-  assign released.slots = rows.slots;
 
   // Local subordinate port
   bry_axi_sub #(
@@ -232,14 +222,14 @@ module bry_link_fv_side #(
       .SeqW        (SeqW),
       .ReorderDepth(ReorderDepth)
   ) u_reorder (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .rx     (rx),
-      .peer   (peer),
-      .rxstate(rxstate),
-      .rows   (rows),
-      .link   (link),
-      .evt    (events)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rx         (rx),
+      .peer       (peer),
+      .rxstate    (rxstate),
+      .release_out(released),
+      .link       (link),
+      .evt        (events)
   );
 
   // Receive buffers
@@ -250,7 +240,7 @@ module bry_link_fv_side #(
   ) u_unpack (
       .clk   (clk),
       .rst_n (rst_n),
-      .rows  (rows),
+      .release_in(released),
       .r_out (r_rx),
       .b_out (b_rx),
       .aw_out(aw_rx),

@@ -17,20 +17,20 @@ cover: smtbmc yices
 read_slang -D SYNTHESIS --top bry_link_fv -G CleanChannel=1 \
   bry_pkg.sv bry_ax_if.sv bry_b_if.sv bry_r_if.sv bry_w_if.sv bry_wstage_if.sv bry_rstage_if.sv \
   bry_link_if.sv bry_event_if.sv bry_payload_if.sv bry_flit_if.sv bry_peer_if.sv bry_rxstate_if.sv \
-  bry_row_if.sv bry_credit_if.sv bry_ram_1r1w.sv bry_ram_1rw.sv bry_fifo.sv bry_skid.sv \
+  bry_release_if.sv bry_credit_if.sv bry_ram_1r1w.sv bry_ram_1rw.sv bry_fifo.sv bry_fifo_2w.sv bry_skid.sv \
   bry_axi_sub_first.sv bry_axi_sub_legal.sv bry_axi_sub_order.sv bry_axi_sub_rtab.sv \
   bry_axi_sub_wtab.sv bry_axi_sub_wstage.sv bry_axi_sub.sv bry_axi_mgr_hold.sv bry_axi_mgr_rstage.sv \
-  bry_axi_mgr.sv bry_pack.sv bry_replay_scan.sv bry_replay.sv bry_reorder.sv bry_unpack.sv \
-  bry_fv_queue.sv bry_fv_axi_mem.sv bry_link_fv_side.sv bry_link_fv.sv
-prep -flatten -top bry_link_fv
-peepopt
-opt -full
-memory_map
-opt -full
-techmap t:$shiftx t:$shift t:$demux t:$bmux t:$pmux
-simplemap
-opt -full
+  bry_axi_mgr.sv bry_pack.sv bry_replay_scan.sv bry_replay.sv bry_reorder.sv bry_unpack_parse.sv bry_unpack_place.sv bry_unpack.sv \
+  bry_fv_queue.sv bry_fv_axi_mem.sv bry_fv_channel.sv bry_link_fv_side.sv bry_link_fv.sv
+hierarchy -top bry_link_fv
+proc
+flatten
 opt_clean -purge
+memory -nomap
+opt_clean -purge
+memory_map
+opt_clean -purge
+opt -fast
 check: chformal -assert -remove */*a_release_sent */*a_release_order */*a_tag_room */*a_in_use_bound */*a_held_bound
 cover: chformal -cover -remove */*c_release_after_drop */*c_pool_full
 
@@ -48,11 +48,12 @@ cover: chformal -cover -remove */*c_release_after_drop */*c_pool_full
 ../rtl/if/bry_flit_if.sv
 ../rtl/if/bry_peer_if.sv
 ../rtl/if/bry_rxstate_if.sv
-../rtl/if/bry_row_if.sv
+../rtl/if/bry_release_if.sv
 ../rtl/if/bry_credit_if.sv
 ../rtl/prim/bry_ram_1r1w.sv
 ../rtl/prim/bry_ram_1rw.sv
 ../rtl/prim/bry_fifo.sv
+../rtl/prim/bry_fifo_2w.sv
 ../rtl/prim/bry_skid.sv
 ../rtl/bry_axi_sub_first.sv
 ../rtl/bry_axi_sub_legal.sv
@@ -68,8 +69,11 @@ cover: chformal -cover -remove */*c_release_after_drop */*c_pool_full
 ../rtl/bry_replay_scan.sv
 ../rtl/bry_replay.sv
 ../rtl/bry_reorder.sv
+../rtl/bry_unpack_parse.sv
+../rtl/bry_unpack_place.sv
 ../rtl/bry_unpack.sv
 bry_fv_queue.sv
 bry_fv_axi_mem.sv
+bry_fv_channel.sv
 bry_link_fv_side.sv
 bry_link_fv.sv
