@@ -7,3 +7,5 @@ dv/sva/bry_lsm_sva.sv
 dv/sva/bry_replay_sva.sv
 dv/sva/bry_reorder_sva.sv
 dv/sva/bry_link_stats.sv
+dv/sva/bry_link_order_sva.sv
+dv/sva/bry_link_credit_sva.sv
