@@ -66,6 +66,8 @@ module bry_replay #(
   logic sack_on;
   seq_t sack_pos;
   seq_t sack_end;
+  logic sack_seen;
+  seq_t sack_nak;
 
   // Sequence map, indexed by sequence modulo the window
   logic [Window-1:0] map_valid;
@@ -195,8 +197,21 @@ module bry_replay #(
     end
   end
 
-  assign hdr_err = hdr_use && !hdr_ok;
+  assign hdr_err  = hdr_use && !hdr_ok;
   assign sack_set = hdr_use && hdr_ok && peer_nak && peer_single && (run_len != '0);
+
+  // Carry on the SACK walk while headers repeat the NAK of the same gap. Restarting it at every
+  // header, which comes each flit, would free only the first entries of the run.
+  logic sack_same;
+  seq_t sack_step;
+  seq_t sack_pos_d;
+  seq_t sack_off;
+
+  assign sack_same = sack_seen && (peer_nak_seq == sack_nak);
+  assign sack_step = walk_sack ? sack_pos + 1'b1 : sack_pos;
+  assign sack_pos_d = (sack_set && !sack_same) ? peer_nak_seq + 1'b1 : sack_step;
+  assign sack_off = sack_pos_d - peer_nak_seq - 1'b1;
+
   assign nak_want = hdr_use && hdr_ok && peer_nak && !(nak_hold_on && (nak_hold_seq == peer_nak_seq));
   assign nak_act = nak_want && !resend_busy;
 
@@ -367,23 +382,24 @@ module bry_replay #(
       base <= '0;
       cum <= '0;
       sack_on <= 1'b0;
+      sack_seen <= 1'b0;
     end else begin
       if (new_go) next_seq <= next_seq + 1'b1;
       if (walk_cum) base <= base + 1'b1;
       if (walk_sack) begin
         if (sack_pos == sack_end) sack_on <= 1'b0;
       end
-      if (sack_set) sack_on <= 1'b1;
+      if (sack_set) sack_on <= sack_off < run_len;
+      if (hdr_use && hdr_ok) sack_seen <= sack_set;
       if (cum_adv && hdr_use && hdr_ok) cum <= target;
     end
   end
 
   always_ff @(posedge clk) begin
+    sack_pos <= sack_pos_d;
     if (sack_set) begin
-      sack_pos <= peer_nak_seq + 1'b1;
       sack_end <= peer_ack;
-    end else if (walk_sack) begin
-      sack_pos <= sack_pos + 1'b1;
+      sack_nak <= peer_nak_seq;
     end
   end
 
