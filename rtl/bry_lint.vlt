@@ -12,3 +12,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bry_w_if.sv" -match "*'last'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_axi_mgr.sv" -match "*'len_in_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_axi_mgr.sv" -match "*'r_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_axi_mgr.sv" -match "*'b_count'*"
+
+// The sequence number of a released flit is read only by the bound reorder
+// checker, because bry_unpack needs only the order of arrival.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bry_release_if.sv" -match "*'seq'*"

@@ -20,3 +20,6 @@ dv/sva/bry_lsm_cov.sv
 dv/sva/bry_pack_cov.sv
 dv/sva/bry_axi_sub_cov.sv
 dv/sva/bry_protect_cov.sv
+dv/sva/bry_link_stats.sv
+dv/sva/bry_link_order_sva.sv
+dv/sva/bry_link_credit_sva.sv
