@@ -196,3 +196,81 @@ Second review
      - Murphi link model, ``link_reset`` run (``make model``). Directed test:
        not yet written.
 
+
+Review of the receive-path change
+---------------------------------
+
+``replay_storm`` measured 90.7% of the error-free rate against a target of
+97%. The receive path was changed to release held flits at a whole flit per
+cycle, and the change was reviewed once more in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR19
+     - Release at one flit every two cycles equals the arrival rate of a
+       saturated link, so the flits held behind a lost flit never drain.
+       They keep about 196 beats of R credit, and the next hold runs the
+       sender out of credit.
+     - high (target)
+     - Held flits leave the reorder buffer at a whole flit per cycle.
+       ``bry_unpack`` takes a whole flit per cycle into two-bank R and W
+       buffers and two-bank AW, AR and B queues.
+     - ``replay_storm`` at seeds 11, 12 and 13, ``lost_flit``,
+       ``reorder_unit`` (backlog test)
+   * - DR20
+     - Two AR headers in one flit (slots 3 and 11) reach a whole-flit
+       unpacker in one cycle, and a one-port queue loses one. Banking R and
+       W by a beat's position in its burst puts two one-beat messages in one
+       bank.
+     - high
+     - AW, AR and B queues of two 32-entry banks, and R and W buffers of two
+       256-beat banks, each alternating by the buffer's own write index.
+     - ``rand_traffic`` (seeds 1, 2 and 5) and ``mix_bidir``, with the
+       bound assertion that no bank takes two writes in one cycle and cover
+       points for two pushes of each channel in one cycle
+   * - DR21
+     - The only held flit s-1 is read while the first half of s is written.
+       In the next cycle nothing is held, s passes straight through, and
+       s-1 and s reach the unpacker together, or s overtakes.
+     - high
+     - A flit passes straight through only when nothing is held and no
+       release read is in flight as its first half arrives. Otherwise both
+       halves go through the buffer.
+     - ``reorder_unit`` (fill-behind test), and the bound assertion of one
+       flit a cycle with consecutive sequence numbers in every test
+   * - DR22
+     - Receive rules written for 128 make a 256-deep buffer behave as a
+       128-deep one, and a dropped range NAK'd only when release reaches it
+       adds a hold while release lags receipt.
+     - medium
+     - Store, drop and NAK rules are stated in terms of ``ReorderDepth``. A
+       dropped range is NAK'd as soon as it holds the lowest missing
+       sequence.
+     - ``reorder_unit`` (far test at depth 256 with a flit 200 ahead, and
+       lag test), ``double_loss`` (seeds 1 and 2)
+   * - DR23
+     - In a double loss the 128-entry replay buffer, not the window, stops
+       the sender, because the SINGLE NAK frees only the flits between the
+       two gaps. The earlier estimate left replay entries out.
+     - medium (budget)
+     - The depths were settled by measurement, both together. At 128,
+       ``replay_storm`` missed 97% at one of three seeds, so both depths
+       are 256.
+     - ``replay_storm`` at depths 128 and 256, three seeds each (see the
+       README)
+   * - DR24
+     - At sequence width 4 a fixed window of 256 never limits the sender. It
+       wraps onto a held flit, and exactly-once delivery fails in the proof
+       for a rule the product does not have.
+     - medium
+     - The window is min(2 x ``ReplayDepth``, a quarter of the sequence
+       space). A proof task with a reorder depth below the window reaches
+       the drop path.
+     - ``make formal PROOF=seq_order`` and its cover task

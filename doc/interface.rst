@@ -26,8 +26,8 @@ a link must use the same values.
 Parameter           Default  Meaning
 ==================  =======  =============================================================
 ``SeqW``            10       Sequence number width (4 to 10). Unused header bits are zero.
-``ReplayDepth``     128      Replay buffer entries (flits)
-``ReorderDepth``    128      Reorder buffer entries (flits)
+``ReplayDepth``     256      Replay buffer entries (flits)
+``ReorderDepth``    256      Reorder buffer entries (flits)
 ``RBufBeats``       512      R receive buffer and R credit pool (beats)
 ``WBufBeats``       512      W receive buffer and W credit pool (beats)
 ``QueueDepth``      64       AW, AR and B receive queues and their credit pools
@@ -402,7 +402,10 @@ Sequencing
 The sender numbers DATA flits modulo 2^SeqW and never has more than
 min(2 * ReplayDepth, 2^(SeqW-2)) flits outstanding, counted from its oldest
 held flit. That is 256 at the default sizes, half of the space that the
-receiver treats as "ahead".
+receiver treats as "ahead". Because the flit that holds release is itself
+still held by the sender, no flit is sent 256 or more ahead of the receiver's
+release point, so at the default sizes the receiver never drops a flit for
+being too far ahead.
 
 The receiver keeps a release point, the next sequence number it will release.
 ``ReorderDepth`` must be a power of two from 2 to 2^(SeqW-2). For a DATA flit
@@ -721,8 +724,9 @@ bry_flit_if          bry_protect           bry_reorder        Good flits only, r
 bry_event_if         every unit            bry_lsm            One-cycle event pulses for the counters
 bry_peer_if          bry_reorder           replay, pack, lsm  Header of every good flit, one cycle
 bry_rxstate_if       bry_reorder           bry_replay         Current ack and NAK state
-bry_row_if           bry_reorder           bry_unpack         Released rows in sequence order, row 0 then
-                                                              row 1 on consecutive cycles, no backpressure
+bry_release_if       bry_reorder           bry_unpack         Released flits whole, at most one a cycle,
+                                                              with consecutive sequence numbers, no
+                                                              backpressure
 bry_r_if, bry_b_if   bry_unpack            bry_axi_sub        Receive buffer heads. A handshake frees one
                                                               credit.
 bry_ax_if, bry_w_if  bry_unpack            bry_axi_mgr        Receive queue heads. A handshake frees one

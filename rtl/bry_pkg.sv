@@ -45,8 +45,8 @@ package bry_pkg;
   localparam int unsigned Channels = 5;
 
   // Default sizes
-  localparam int unsigned ReplayDepth = 128;
-  localparam int unsigned ReorderDepth = 128;
+  localparam int unsigned ReplayDepth = 256;
+  localparam int unsigned ReorderDepth = 256;
   localparam int unsigned RBufBeats = 512;
   localparam int unsigned WBufBeats = 512;
   localparam int unsigned QueueDepth = 64;

@@ -117,11 +117,13 @@ module bry_replay #(
 
   // Window and free-entry tests
   seq_t held_span;
+  seq_t open_span;
   logic window_open;
   logic free_any;
   entry_t new_entry;
 
   assign held_span   = next_seq - base;
+  assign open_span   = next_seq - cum;
   assign window_open = {1'b0, held_span} < (SeqW + 1)'(Window);
   assign free_any    = (fresh != AllEntries) || (free_cnt != '0);
   assign new_entry   = (fresh != AllEntries) ? fresh[EntryW-1:0] : free_mem[free_rd];
@@ -239,12 +241,14 @@ module bry_replay #(
 
   assign full_go = !phase && link.data_ok && !full_hold_on &&
       (retrain_req || (timeout_hit && !resend_on));
-  assign resend_start = in_window(resend_pos, base, held_span) ? resend_pos : base;
+  // Bound resends by the first unacknowledged sequence, not by the oldest held entry. The free
+  // walk lags a cumulative ack by up to a window, and its entries must not go out again.
+  assign resend_start = in_window(resend_pos, cum, open_span) ? resend_pos : cum;
   assign resend_range_ok = in_window(
-      resend_end, base, held_span
-  ) && ((resend_start - base) <= (resend_end - base));
-  assign scan_start = full_go ? base : resend_start;
-  assign scan_len = full_go ? held_span - 1'b1 : resend_end - resend_start;
+      resend_end, cum, open_span
+  ) && ((resend_start - cum) <= (resend_end - cum));
+  assign scan_start = full_go ? cum : resend_start;
+  assign scan_len = full_go ? open_span - 1'b1 : resend_end - resend_start;
   assign scan_ok = full_go || (resend_on && resend_range_ok);
 
   bry_replay_scan #(
@@ -289,7 +293,7 @@ module bry_replay #(
   assign second_seq = scan_start_q + SeqW'(scan_second_q);
   assign first_freed = free_en && (free_idx == first_seq[MapW-1:0]);
   assign nak_freed = free_en && (free_idx == resend_pos[MapW-1:0]);
-  assign fire_full = phase && full_go_q && link.data_ok && (held_span != '0) &&
+  assign fire_full = phase && full_go_q && link.data_ok && (open_span != '0) &&
       (full_retrain_q || !resend_on) && !link.clear;
   assign use_nak = !fire_full && nak_new;
   assign try_resend = phase && link.data_ok && (fire_full || resend_on);
@@ -485,7 +489,7 @@ module bry_replay #(
     end else begin
       if (link.full_resend) begin
         retrain_req <= 1'b1;
-      end else if (phase ? (full_go_q && full_retrain_q && (fire_full || (held_span == '0))) :
+      end else if (phase ? (full_go_q && full_retrain_q && (fire_full || (open_span == '0))) :
                    full_hold_on) begin
         retrain_req <= 1'b0;
       end
@@ -498,7 +502,7 @@ module bry_replay #(
         full_hold_cnt <= full_hold_cnt - 1'b1;
       end
 
-      if ((hdr_use && hdr_ok && cum_adv) || (held_span == '0) || fire_full) begin
+      if ((hdr_use && hdr_ok && cum_adv) || (open_span == '0) || fire_full) begin
         timeout_cnt <= '0;
       end else if (link.data_ok && !timeout_hit) begin
         timeout_cnt <= timeout_cnt + 1'b1;

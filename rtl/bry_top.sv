@@ -2,8 +2,8 @@
 
 module bry_top #(
     parameter int unsigned SeqW = 10,
-    parameter int unsigned ReplayDepth = 128,
-    parameter int unsigned ReorderDepth = 128,
+    parameter int unsigned ReplayDepth = 256,
+    parameter int unsigned ReorderDepth = 256,
     parameter int unsigned RBufBeats = 512,
     parameter int unsigned WBufBeats = 512,
     parameter int unsigned QueueDepth = 64,
