@@ -647,6 +647,89 @@ def gen_first_cycle(model, rng):
         model.barrier()
 
 
+
+# Retrain and reset cases
+
+
+def gen_retrain(model, rng):
+    fresh_session(model, rng, "ab", 600, 0x0000_3000_0000, 0x0000_4000_0000,
+                  16)
+
+
+def gen_retrain_during_replay(model, rng):
+    fresh_session(model, rng, "ab", 800, 0x0000_3000_0000, 0x0000_4000_0000,
+                  16)
+
+
+def reset_old_session(model, rng, name, count, read_base, write_base):
+    """16-beat reads with IDs 0 to 7, and a write of random length in four."""
+    side = model.sides[name]
+    for index in range(count):
+        if index % 4 == 3:
+            length = rng.randrange(16)
+            side.write(index % 8, write_base + index * 2048, length, 7, INCR,
+                       full_beats(rng, length + 1))
+        else:
+            side.read(rng.randrange(8), read_base + index * 2048, 15, 7, INCR)
+
+
+def peer_reset_case(model, rng, reset_side, never):
+    """Traffic both ways, a reset of one side, then a new session.
+
+    The side that stays up sees its requests refused while it is FAILED when
+    the reset side is never enabled again.
+    """
+    for name in "ab":
+        reset_old_session(model, rng, name, 240, 0x0000_1000_0000,
+                          0x0000_2000_0000)
+    model.barrier()
+    if never:
+        refused_pair(model, rng, OTHER[reset_side], 3, 0x0000_1800_0000)
+    model.new_session()
+    fresh_session(model, rng, "ab", 160, 0x0000_3000_0000, 0x0000_4000_0000)
+
+
+def partial_old_session(model, rng, name, count, read_base, write_base):
+    """Reads of 4 to 16 beats and 11-beat writes, one for one.
+
+    Eleven does not divide the 64-beat W staging or the 512-beat W credit
+    pool, so a dead link usually stops the W channel inside a burst.
+    """
+    side = model.sides[name]
+    for index in range(count):
+        if index % 2 == 1:
+            side.write(index % 8, write_base + index * 2048, 10, 7, INCR,
+                       full_beats(rng, 11))
+        else:
+            side.read(rng.randrange(8), read_base + index * 2048,
+                      rng.randrange(3, 16), 7, INCR)
+
+
+def gen_link_fail_partial(model, rng):
+    for name in "ab":
+        partial_old_session(model, rng, name, 400, 0x0000_1000_0000,
+                            0x0000_2000_0000)
+    model.barrier()
+    for name in "ab":
+        refused_pair(model, rng, name, 3, 0x0000_1800_0000)
+    model.new_session()
+    fresh_session(model, rng, "ab", 120, 0x0000_3000_0000, 0x0000_4000_0000)
+
+
+def reset_generators():
+    cases = {
+        "retrain": gen_retrain,
+        "retrain_during_replay": gen_retrain_during_replay,
+        "link_fail_partial": gen_link_fail_partial,
+    }
+    for side in "ab":
+        for variant, never in (("", False), ("_late", False),
+                               ("_never", True)):
+            cases["peer_reset_" + side + variant] = (
+                lambda model, rng, side=side, never=never:
+                peer_reset_case(model, rng, side, never))
+    return cases
+
 def gen_none(model, rng):
     pass
 
@@ -670,6 +753,7 @@ GENERATORS = {
     "held_ready_reset": gen_held_ready_reset,
     "first_cycle": gen_first_cycle,
 }
+GENERATORS.update(reset_generators())
 
 
 def check_flits(path):
