@@ -445,6 +445,15 @@ initial begin
     "link_fail": test_link_fail();
     "held_ready_reset": test_held_ready_reset();
     "first_cycle": test_first_cycle();
+    "retrain": test_retrain();
+    "retrain_during_replay": test_retrain_during_replay();
+    "peer_reset_a": test_peer_reset_side("a", "quick");
+    "peer_reset_b": test_peer_reset_side("b", "quick");
+    "peer_reset_a_late": test_peer_reset_side("a", "late");
+    "peer_reset_b_late": test_peer_reset_side("b", "late");
+    "peer_reset_a_never": test_peer_reset_side("a", "never");
+    "peer_reset_b_never": test_peer_reset_side("b", "never");
+    "link_fail_partial": test_link_fail_partial();
     default: fail_test({"unknown test ", test_name});
   endcase
   finish_test();

@@ -803,3 +803,864 @@ task automatic test_first_cycle();
   wait_traffic(100000);
   check_session();
 endtask
+
+localparam logic [11:0] CNT_NAK_RX = 12'h050;
+localparam logic [11:0] CNT_FULL_RESEND = 12'h058;
+localparam logic [1:0] HsFresh = 2'd0;
+localparam logic [1:0] HsRun = 2'd2;
+localparam int SeqSpace = 1024;
+
+// Flits dropped in a row to open a gap that takes a long range resend
+localparam int DropRun = 32;
+
+// Flits of the resend that go before the far side starts to spoil
+localparam int ResendLead = 16;
+
+// A peer's FRESH header clears the link layer once it has passed alignment,
+// the protection pipeline (7 cycles), header delivery (4) and the output
+// registers. The alignment latency of bry_lsm is not given at the ports, so
+// 32 cycles are allowed in all.
+localparam int PeerClearMargin = 32;
+
+// A stalled m_axi R port counts as full staging after this many cycles
+localparam int StallCycles = 32;
+
+// Local SLVERR completions carry zero data
+bit zero_slverr_watch = 0;
+
+always @(posedge clk) begin
+  if (zero_slverr_watch && rst_n_a && a_s_rvalid && a_s_rready && a_s_rresp === SLVERR &&
+      a_s_rdata !== '0) begin
+    fail_test($sformatf("A s_axi SLVERR beat ID %0h with data %s", a_s_rid, hex_head(a_s_rdata)));
+  end
+  if (zero_slverr_watch && rst_n_b && b_s_rvalid && b_s_rready && b_s_rresp === SLVERR &&
+      b_s_rdata !== '0) begin
+    fail_test($sformatf("B s_axi SLVERR beat ID %0h with data %s", b_s_rid, hex_head(b_s_rdata)));
+  end
+end
+
+// Cycles in a row with R presented and RREADY low at each m_axi
+int a_m_r_stall = 0;
+int b_m_r_stall = 0;
+
+always @(posedge clk) begin
+  a_m_r_stall <= (rst_n_a && a_m_rvalid && !a_m_rready) ? a_m_r_stall + 1 : 0;
+  b_m_r_stall <= (rst_n_b && b_m_rvalid && !b_m_rready) ? b_m_r_stall + 1 : 0;
+end
+
+// Fresh AR or AW presentations at an m_axi while none may come
+bit   stale_m_watch_a = 0;
+bit   stale_m_watch_b = 0;
+logic a_m_ar_held = 1'b0;
+logic a_m_aw_held = 1'b0;
+logic b_m_ar_held = 1'b0;
+logic b_m_aw_held = 1'b0;
+
+always @(posedge clk) begin
+  if (stale_m_watch_a && rst_n_a && ((a_m_arvalid && !a_m_ar_held) ||
+                                     (a_m_awvalid && !a_m_aw_held))) begin
+    fail_test($sformatf("A m_axi presented AR %0b AW %0b after the clear", a_m_arvalid, a_m_awvalid
+              ));
+    stale_m_watch_a = 0;
+  end
+  if (stale_m_watch_b && rst_n_b && ((b_m_arvalid && !b_m_ar_held) ||
+                                     (b_m_awvalid && !b_m_aw_held))) begin
+    fail_test($sformatf("B m_axi presented AR %0b AW %0b after the clear", b_m_arvalid, b_m_awvalid
+              ));
+    stale_m_watch_b = 0;
+  end
+  a_m_ar_held <= rst_n_a && a_m_arvalid && !a_m_arready;
+  a_m_aw_held <= rst_n_a && a_m_awvalid && !a_m_awready;
+  b_m_ar_held <= rst_n_b && b_m_arvalid && !b_m_arready;
+  b_m_aw_held <= rst_n_b && b_m_awvalid && !b_m_awready;
+end
+
+// A write burst part-accepted at each s_axi
+bit a_w_mid = 0;
+bit b_w_mid = 0;
+
+always @(posedge clk) begin
+  if (!rst_n_a) a_w_mid <= 0;
+  else if (a_s_wvalid && a_s_wready) a_w_mid <= !a_s_wlast;
+  if (!rst_n_b) b_w_mid <= 0;
+  else if (b_s_wvalid && b_s_wready) b_w_mid <= !b_s_wlast;
+end
+
+// BRESP of one chosen write at each s_axi. Sampled on the falling edge, where
+// the manager's queues still show the write that the next edge completes.
+int watched_write_a = -1;
+int watched_write_b = -1;
+int watched_bresp_a = -1;
+int watched_bresp_b = -1;
+
+always @(negedge clk) begin
+  if (watched_write_a >= 0 && rst_n_a && a_s_bvalid && a_s_bready &&
+      u_a_mgr.pending_writes[a_s_bid].size() != 0 &&
+      u_a_mgr.pending_writes[a_s_bid][0] == watched_write_a) begin
+    watched_bresp_a = int'(a_s_bresp);
+  end
+  if (watched_write_b >= 0 && rst_n_b && b_s_bvalid && b_s_bready &&
+      u_b_mgr.pending_writes[b_s_bid].size() != 0 &&
+      u_b_mgr.pending_writes[b_s_bid][0] == watched_write_b) begin
+    watched_bresp_b = int'(b_s_bresp);
+  end
+end
+
+// The write whose W burst resumes in the middle after a long stall, which on a
+// dead link only the clear ends
+localparam int WStallCycles = 200;
+bit w_resume_watch = 0;
+int a_w_stall = 0;
+int b_w_stall = 0;
+int resumed_write_a = -1;
+int resumed_write_b = -1;
+
+function automatic int write_tag(string side, int index);
+  if (side == "a") begin
+    foreach (u_a_mgr.tag_write_index[tag]) if (u_a_mgr.tag_write_index[tag] == index) return tag;
+  end else begin
+    foreach (u_b_mgr.tag_write_index[tag]) if (u_b_mgr.tag_write_index[tag] == index) return tag;
+  end
+  return -1;
+endfunction
+
+always @(negedge clk) begin
+  if (!rst_n_a || !a_s_wvalid) begin
+    a_w_stall = 0;
+  end else if (!a_s_wready) begin
+    a_w_stall++;
+  end else begin
+    if (w_resume_watch && resumed_write_a < 0 && a_w_mid && a_w_stall >= WStallCycles &&
+        u_a_mgr.w_queue.size() != 0) begin
+      resumed_write_a = write_tag("a", u_a_mgr.w_queue[0].write_index);
+      watched_write_a = resumed_write_a;
+    end
+    a_w_stall = 0;
+  end
+  if (!rst_n_b || !b_s_wvalid) begin
+    b_w_stall = 0;
+  end else if (!b_s_wready) begin
+    b_w_stall++;
+  end else begin
+    if (w_resume_watch && resumed_write_b < 0 && b_w_mid && b_w_stall >= WStallCycles &&
+        u_b_mgr.w_queue.size() != 0) begin
+      resumed_write_b = write_tag("b", u_b_mgr.w_queue[0].write_index);
+      watched_write_b = resumed_write_b;
+    end
+    b_w_stall = 0;
+  end
+end
+
+// First FRESH header delivered to each receiver once armed
+bit fresh_watch_a = 0;
+bit fresh_watch_b = 0;
+longint fresh_at_a = 0;
+longint fresh_at_b = 0;
+
+always @(posedge clk) begin
+  if (fresh_watch_a && fresh_at_a == 0 && ba_hdr_valid && ba_hdr[2:1] == HsFresh) begin
+    fresh_at_a = cycle;
+  end
+  if (fresh_watch_b && fresh_at_b == 0 && ab_hdr_valid && ab_hdr[2:1] == HsFresh) begin
+    fresh_at_b = cycle;
+  end
+end
+
+// Resends in A's transmitted flits, aligned as the channel model aligns them
+bit a_tx_aligned = 0;
+bit a_tx_half = 0;
+int a_tx_next = 0;
+int a_resends = 0;
+int a_resend_last = -1;
+
+always @(posedge clk) begin
+  logic [47:0] header;
+  if (!a_phy_tx_valid) begin
+    a_tx_aligned = 0;
+  end else begin
+    if (a_phy_tx_sos) begin
+      a_tx_aligned = 1;
+      a_tx_half = 0;
+    end else if (a_tx_aligned) begin
+      a_tx_half = !a_tx_half;
+    end
+    if (a_tx_aligned && !a_tx_half) begin
+      header = u_ab.parse_header(a_phy_tx_data);
+      if (header[2:1] != HsRun) begin
+        a_tx_next = 0;
+      end else if (header[0]) begin
+        if (int'(header[12:3]) == a_tx_next) begin
+          a_tx_next = (a_tx_next + 1) % SeqSpace;
+        end else begin
+          a_resends++;
+          a_resend_last = int'(header[12:3]);
+        end
+      end
+    end
+  end
+end
+
+// First NAK in B's transmitted headers once armed
+bit b_tx_aligned = 0;
+bit b_tx_half = 0;
+bit nak_watch_b = 0;
+longint b_nak_at = 0;
+int b_nak_seq = 0;
+int b_nak_ack = 0;
+int b_nak_mode = 0;
+
+always @(posedge clk) begin
+  logic [47:0] header;
+  if (!b_phy_tx_valid) begin
+    b_tx_aligned = 0;
+  end else begin
+    if (b_phy_tx_sos) begin
+      b_tx_aligned = 1;
+      b_tx_half = 0;
+    end else if (b_tx_aligned) begin
+      b_tx_half = !b_tx_half;
+    end
+    if (nak_watch_b && b_nak_at == 0 && b_tx_aligned && !b_tx_half) begin
+      header = u_ba.parse_header(b_phy_tx_data);
+      if (header[2:1] == HsRun && header[23]) begin
+        b_nak_at   = cycle;
+        b_nak_seq  = int'(header[34:25]);
+        b_nak_ack  = int'(header[22:13]);
+        b_nak_mode = int'(header[24]);
+      end
+    end
+  end
+end
+
+task automatic expect_at_least(string side, logic [11:0] addr, int minimum, string what);
+  logic [31:0] data;
+  read_reg(side, addr, data);
+  $display("%0d: %s %s %0d", cycle, side, what, data);
+  if (data < minimum)
+    fail_test($sformatf("%s %s: %0d, expected at least %0d", side, what, data, minimum));
+endtask
+
+function automatic void report_loss(string test);
+  $display(
+      "MEASURE %s: lost %0d, duplicated %0d, reordered %0d", test,
+      (u_a_mgr.reads_total - u_a_mgr.reads_done) + (u_a_mgr.writes_total - u_a_mgr.writes_done) + (u_b_mgr.reads_total - u_b_mgr.reads_done) + (u_b_mgr.writes_total - u_b_mgr.writes_done),
+      u_a_mgr.unexpected + u_b_mgr.unexpected, u_a_mgr.mismatched + u_b_mgr.mismatched);
+endfunction
+
+// Wait for a rise of phy_train_req on one side
+task automatic wait_train_rise(string side, int earlier, longint limit, output bit ok);
+  longint start;
+  start = cycle;
+  ok = 0;
+  while (cycle - start < limit) begin
+    if ((side == "a" ? train_rise_a : train_rise_b) > earlier) begin
+      ok = 1;
+      return;
+    end
+    @(posedge clk);
+  end
+  fail_test($sformatf("%s never asked for training within %0d cycles", side, limit));
+endtask
+
+// Bad flits in a row both ways in mid-traffic, first one short of the threshold
+task automatic test_retrain();
+  bit ok_a;
+  bit ok_b;
+  reset_both();
+  load_case();
+  slow_memories();
+  zero_slverr_watch = 1;
+  link_up_both();
+  train_rise_a = 0;
+  train_rise_b = 0;
+  start_traffic();
+  wait (u_a_mgr.r_beats > 400 && u_b_mgr.r_beats > 400);
+
+  // One flit short of the threshold retrains nothing
+  u_ab.spoil_next = RetrainThreshReset - 1;
+  u_ba.spoil_next = RetrainThreshReset - 1;
+  $display("%0d: spoiling %0d flits in a row both ways", cycle, RetrainThreshReset - 1);
+  repeat (2000) @(posedge clk);
+  if (train_rise_a != 0 || train_rise_b != 0) begin
+    fail_test($sformatf(
+              "training requested below the threshold: A %0d, B %0d", train_rise_a, train_rise_b));
+  end
+  expect_reg("a", CNT_RETRAIN, 0, "CNT_RETRAIN below the threshold");
+  expect_reg("b", CNT_RETRAIN, 0, "CNT_RETRAIN below the threshold");
+  report_progress();
+
+  // The threshold retrains both sides
+  if (u_a_mgr.all_done() || u_b_mgr.all_done()) fail_test("traffic over before the retrain");
+  u_ab.spoil_next = RetrainThreshReset;
+  u_ba.spoil_next = RetrainThreshReset;
+  $display("%0d: spoiling %0d flits in a row both ways", cycle, RetrainThreshReset);
+  fork
+    wait_train_rise("a", 0, 2000, ok_a);
+    wait_train_rise("b", 0, 2000, ok_b);
+  join
+  $display("%0d: both sides asked for training", cycle);
+  report_progress();
+  fork
+    wait_status("a", LINK_UP, 40000, ok_a);
+    wait_status("b", LINK_UP, 40000, ok_b);
+  join
+  if (ok_a && ok_b) $display("%0d: link up again on both instances", cycle);
+  report_progress();
+
+  // Everything completes exactly once
+  wait_traffic(300000);
+  check_session();
+  report_loss(test_name);
+  $display("%0d: training requests after LINK_UP: A %0d, B %0d", cycle, train_rise_a, train_rise_b);
+  if (train_rise_a != 1 || train_rise_b != 1) fail_test("expected one training request per side");
+  expect_reg("a", CNT_RETRAIN, 1, "CNT_RETRAIN");
+  expect_reg("b", CNT_RETRAIN, 1, "CNT_RETRAIN");
+  expect_at_least("a", CNT_FULL_RESEND, 1, "CNT_FULL_RESEND");
+  expect_at_least("b", CNT_FULL_RESEND, 1, "CNT_FULL_RESEND");
+  expect_at_least("a", CNT_BAD_FLIT, 2 * RetrainThreshReset - 1, "CNT_BAD_FLIT");
+  expect_at_least("b", CNT_BAD_FLIT, 2 * RetrainThreshReset - 1, "CNT_BAD_FLIT");
+  expect_reg("a", CNT_LINK_FAIL, 0, "CNT_LINK_FAIL");
+  expect_reg("b", CNT_LINK_FAIL, 0, "CNT_LINK_FAIL");
+  expect_reg("a", CNT_PEER_RESET, 0, "CNT_PEER_RESET");
+  expect_reg("b", CNT_PEER_RESET, 0, "CNT_PEER_RESET");
+  expect_reg("a", STATUS, 32'h1 | (32'd3 << LSM_STATE_LSB) | (32'd2 << HS_STATE_LSB) | EVER_UP,
+             "STATUS");
+  expect_reg("b", STATUS, 32'h1 | (32'd3 << LSM_STATE_LSB) | (32'd2 << HS_STATE_LSB) | EVER_UP,
+             "STATUS");
+endtask
+
+// A range resend from A, and A retrains before the resend reaches its end
+task automatic test_retrain_during_replay();
+  bit ok_a;
+  bit ok_b;
+  int range_end;
+  int resends;
+  int last_seq;
+  longint start;
+  reset_both();
+  load_case();
+  zero_slverr_watch = 1;
+  link_up_both();
+  train_rise_a = 0;
+  train_rise_b = 0;
+  start_traffic();
+  wait (u_a_mgr.r_beats > 400 && u_b_mgr.r_beats > 400);
+
+  // Drop a run of flits from A to B, which B reports in a NAK
+  a_resends = 0;
+  nak_watch_b = 1;
+  u_ab.drop_next = DropRun;
+  $display("%0d: dropping %0d flits in a row from A to B", cycle, DropRun);
+  start = cycle;
+  while (b_nak_at == 0) begin
+    @(posedge clk);
+    if (cycle - start > 4000) begin
+      fail_test("B never sent a NAK");
+      return;
+    end
+  end
+  range_end = b_nak_mode == 1 ? b_nak_ack : b_nak_seq;
+  $display("%0d: B sends %s NAK %0d, ack %0d", cycle, b_nak_mode == 1 ? "RANGE" : "SINGLE",
+           b_nak_seq, b_nak_ack);
+
+  // Spoil B's flits so that A retrains while its resend runs
+  repeat (2 * ResendLead) @(posedge clk);
+  u_ba.spoil_next = RetrainThreshReset;
+  $display("%0d: spoiling %0d flits in a row from B to A", cycle, RetrainThreshReset);
+  wait_train_rise("a", 0, 2000, ok_a);
+  resends  = a_resends;
+  last_seq = a_resend_last;
+  $display("%0d: A asked for training after %0d resent flits, the last %0d of %0d to %0d", cycle,
+           resends, last_seq, b_nak_seq, range_end);
+  if (resends == 0) fail_test("A retrained before its resend started");
+  else if (last_seq == range_end) fail_test("A retrained after its resend had ended");
+  report_progress();
+  fork
+    wait_status("a", LINK_UP, 40000, ok_a);
+    wait_status("b", LINK_UP, 40000, ok_b);
+  join
+  if (ok_a && ok_b) $display("%0d: link up again on both instances", cycle);
+
+  // Everything completes exactly once
+  wait_traffic(300000);
+  check_session();
+  report_loss(test_name);
+  $display("%0d: A resent %0d flits in all", cycle, a_resends);
+  expect_reg("a", CNT_RETRAIN, 1, "CNT_RETRAIN");
+  expect_reg("b", CNT_RETRAIN, 0, "CNT_RETRAIN");
+  expect_at_least("a", CNT_NAK_RX, 1, "CNT_NAK_RX");
+  expect_at_least("a", CNT_FULL_RESEND, 1, "CNT_FULL_RESEND");
+  expect_reg("a", CNT_LINK_FAIL, 0, "CNT_LINK_FAIL");
+  expect_reg("b", CNT_LINK_FAIL, 0, "CNT_LINK_FAIL");
+  expect_reg("a", CNT_PEER_RESET, 0, "CNT_PEER_RESET");
+  expect_reg("b", CNT_PEER_RESET, 0, "CNT_PEER_RESET");
+endtask
+
+// Drop the old session from a manager that is reset with its instance. Every
+// request of phase 0 goes, issued or not, and later writes are renumbered, so
+// that their W beats still follow their own AW.
+`define BRY_FORGET_OLD_SESSION(mgr, dropped) \
+  begin \
+    int gone_writes; \
+    gone_writes = 0; \
+    dropped = 0; \
+    foreach (mgr.tag_write_index[tag]) if (mgr.tag_phase[tag] == 0) gone_writes++; \
+    for (int id = 0; id < 256; id++) begin \
+      dropped += mgr.pending_reads[id].size() + mgr.pending_writes[id].size(); \
+      mgr.reads_issued -= mgr.pending_reads[id].size(); \
+      mgr.writes_issued -= mgr.pending_writes[id].size(); \
+      mgr.reads_total -= mgr.pending_reads[id].size(); \
+      mgr.writes_total -= mgr.pending_writes[id].size(); \
+      mgr.pending_reads[id].delete(); \
+      mgr.pending_writes[id].delete(); \
+    end \
+    for (int i = mgr.ar_queue.size() - 1; i >= 0; i--) begin \
+      if (mgr.ar_queue[i].phase == 0) begin \
+        mgr.ar_queue.delete(i); \
+        mgr.reads_total--; \
+        dropped++; \
+      end \
+    end \
+    for (int i = mgr.aw_queue.size() - 1; i >= 0; i--) begin \
+      if (mgr.aw_queue[i].phase == 0) begin \
+        mgr.aw_queue.delete(i); \
+        mgr.writes_total--; \
+        dropped++; \
+      end \
+    end \
+    for (int i = mgr.w_queue.size() - 1; i >= 0; i--) begin \
+      if (mgr.w_queue[i].phase == 0) mgr.w_queue.delete(i); \
+      else mgr.w_queue[i].write_index -= gone_writes; \
+    end \
+    foreach (mgr.tag_write_index[tag]) begin \
+      if (mgr.tag_phase[tag] != 0) mgr.tag_write_index[tag] -= gone_writes; \
+    end \
+    mgr.write_done_beats.delete(); \
+    mgr.aw_presented = 0; \
+    mgr.ar_presented = 0; \
+    if (mgr.phase_open[0] != dropped) begin \
+      fail_test($sformatf("forgot %0d requests, phase 0 had %0d open", dropped, \
+                          mgr.phase_open[0])); \
+    end \
+    mgr.phase_open[0] = 0; \
+  end
+
+function automatic void set_phase_limit(string side, int limit);
+  if (side == "a") u_a_mgr.phase_limit = limit;
+  else u_b_mgr.phase_limit = limit;
+endfunction
+
+function automatic void set_request_limit(string side, int limit);
+  if (side == "a") begin
+    u_a_mgr.max_reads  = limit;
+    u_a_mgr.max_writes = limit;
+  end else begin
+    u_b_mgr.max_reads  = limit;
+    u_b_mgr.max_writes = limit;
+  end
+endfunction
+
+function automatic bit requests_presented(string side);
+  return side == "a" ? (a_s_arvalid || a_s_awvalid) : (b_s_arvalid || b_s_awvalid);
+endfunction
+
+function automatic int outstanding_writes(string side);
+  return side == "a" ? u_a_mgr.writes_issued - u_a_mgr.writes_done :
+      u_b_mgr.writes_issued - u_b_mgr.writes_done;
+endfunction
+
+function automatic int reads_outstanding(string side);
+  return side == "a" ? u_a_mgr.reads_issued - u_a_mgr.reads_done :
+      u_b_mgr.reads_issued - u_b_mgr.reads_done;
+endfunction
+
+// Part-delivered reads of either side with at least min_left beats to come
+function automatic void partial_tags(string side, ref int tags[$], input int min_left);
+  int tag;
+  tags.delete();
+  for (int id = 0; id < 256; id++) begin
+    if (side == "a" && u_a_mgr.pending_reads[id].size() != 0) begin
+      tag = u_a_mgr.pending_reads[id][0];
+      if (u_a_mgr.beat_count.exists(
+              tag
+          ) && u_a_mgr.beat_count[tag] != 0 &&
+              u_a_mgr.exp_beats[tag] - u_a_mgr.beat_count[tag] >= min_left) begin
+        tags.push_back(tag);
+      end
+    end
+    if (side == "b" && u_b_mgr.pending_reads[id].size() != 0) begin
+      tag = u_b_mgr.pending_reads[id][0];
+      if (u_b_mgr.beat_count.exists(
+              tag
+          ) && u_b_mgr.beat_count[tag] != 0 &&
+              u_b_mgr.exp_beats[tag] - u_b_mgr.beat_count[tag] >= min_left) begin
+        tags.push_back(tag);
+      end
+    end
+  end
+endfunction
+
+function automatic int failed_count(string side, int tags[$]);
+  int count;
+  count = 0;
+  foreach (tags[i]) begin
+    if (side == "a" && u_a_mgr.failed_tag.exists(tags[i])) count++;
+    if (side == "b" && u_b_mgr.failed_tag.exists(tags[i])) count++;
+  end
+  return count;
+endfunction
+
+function automatic void set_strict(string side, longint from);
+  if (side == "a") strict_a = from;
+  else strict_b = from;
+endfunction
+
+function automatic void set_stale_m_watch(string side, bit on);
+  if (side == "a") stale_m_watch_a = on;
+  else stale_m_watch_b = on;
+endfunction
+
+// Poll until the last retrain before failing, and check that the link has not failed yet
+task automatic wait_last_retrain(string side, longint limit);
+  logic [31:0] data;
+  longint start;
+  start = cycle;
+  do begin
+    read_reg(side, CNT_RETRAIN, data);
+    if (cycle - start > limit) begin
+      fail_test($sformatf("%s counted %0d retrains in %0d cycles", side, data, limit));
+      return;
+    end
+  end while (data < RetrainLimitReset);
+  read_reg(side, CNT_LINK_FAIL, data);
+  if (data != 0) fail_test($sformatf("%s had failed before it was sampled", side));
+  else $display("%0d: %s at its last retrain before failing", cycle, side);
+endtask
+
+// Reset one instance alone in mid-traffic. The quick variant enables it again
+// at once, the late one after the other side has retrained, and the never
+// variant leaves it disabled until the other side has failed.
+task automatic test_peer_reset_side(string reset_side, string variant);
+  string stay;
+  logic [31:0] data;
+  longint start;
+  longint clear_at;
+  int partial[$];
+  int dropped;
+  int writes_at_clear;
+  int split;
+  int slverr_reads;
+  int slverr_writes;
+  int stall;
+  bit ok;
+  bit ok_a;
+  bit ok_b;
+  stay = reset_side == "a" ? "b" : "a";
+  reset_both();
+  load_case();
+  slow_memories();
+
+  // Keep several bursts in production at the reset side, so that the reset
+  // leaves reads of the other side part-delivered
+  if (reset_side == "a") begin
+    u_a_mem.interleave = 1;
+    u_a_mem.r_gap_pct  = 50;
+  end else begin
+    u_b_mem.interleave = 1;
+    u_b_mem.r_gap_pct  = 50;
+  end
+  zero_slverr_watch   = 1;
+  u_a_mgr.phase_limit = 0;
+  u_b_mgr.phase_limit = 0;
+  if (stay == "a") u_a_mgr.accept_slverr = 1;
+  else u_b_mgr.accept_slverr = 1;
+  link_up_both();
+  start_traffic();
+
+  // Reads and writes outstanding both ways
+  wait_busy(stay, 20000);
+  start = cycle;
+  while (reads_outstanding(
+      reset_side
+  ) < 4 || outstanding_writes(
+      reset_side
+  ) < 2) begin
+    @(posedge clk);
+    if (cycle - start > 20000) begin
+      fail_test($sformatf("%s never had reads and writes outstanding", reset_side));
+      break;
+    end
+  end
+  report_outstanding("a");
+  report_outstanding("b");
+
+  // Fill the R staging of the far m_axi behind R credits at zero
+  if (reset_side == "a") u_a_mgr.rready_pct = 0;
+  else u_b_mgr.rready_pct = 0;
+  start = cycle;
+  do begin
+    @(posedge clk);
+    stall = stay == "a" ? a_m_r_stall : b_m_r_stall;
+  end while (stall < StallCycles && cycle - start < 20000);
+  if (stall < StallCycles) fail_test($sformatf("%s m_axi R staging never filled", stay));
+  else $display("%0d: %s m_axi R held by full staging", cycle, stay);
+
+  // Stop new requests on the other side and let the presented ones in
+  set_request_limit(stay, 0);
+  start = cycle;
+  while (requests_presented(
+      stay
+  )) begin
+    @(posedge clk);
+    if (cycle - start > 5000) begin
+      fail_test($sformatf("%s s_axi never took its presented requests", stay));
+      break;
+    end
+  end
+  dropped = stay == "a" ? u_a_mgr.drop_unpresented(0) : u_b_mgr.drop_unpresented(0);
+  $display("%0d: %s dropped %0d requests of the old session that were never presented", cycle,
+           stay, dropped);
+  report_outstanding("a");
+  report_outstanding("b");
+
+  // Reset one side, whose own manager forgets its requests
+  if (stay == "a") fresh_watch_a = 1;
+  else fresh_watch_b = 1;
+  $display("%0d: reset %s alone (%s)", cycle, reset_side, variant);
+  if (reset_side == "a") rst_n_a <= 1'b0;
+  else rst_n_b <= 1'b0;
+  repeat (10) @(posedge clk);
+  if (reset_side == "a") begin
+    `BRY_FORGET_OLD_SESSION(u_a_mgr, dropped)
+    u_a_mgr.rready_pct = 100;
+    rst_n_a <= 1'b1;
+  end else begin
+    `BRY_FORGET_OLD_SESSION(u_b_mgr, dropped)
+    u_b_mgr.rready_pct = 100;
+    rst_n_b <= 1'b1;
+  end
+  @(posedge clk);
+  $display("%0d: %s reset released, its manager forgot %0d requests", cycle, reset_side, dropped);
+
+  // Bring the reset side back, or let the other side fail
+  if (variant == "quick") begin
+    write_reg(reset_side, CTRL, TRAIN_EN);
+    $display("%0d: TRAIN_EN set on %s", cycle, reset_side);
+  end else if (variant == "late") begin
+    start = cycle;
+    do begin
+      repeat (100) @(posedge clk);
+      read_reg(stay, CNT_RETRAIN, data);
+    end while (data == 0 && cycle - start < 20000);
+    if (data == 0) fail_test($sformatf("%s never retrained after the reset", stay));
+    read_reg(stay, STATUS, data);
+    if (data[1]) fail_test($sformatf("%s FAILED before the reset side came back", stay));
+    read_reg(stay, CNT_RETRAIN, data);
+    write_reg(reset_side, CTRL, TRAIN_EN);
+    $display("%0d: %s retrained %0d times; TRAIN_EN set on %s", cycle, stay, data, reset_side);
+  end
+
+  // Sample the other side just before its clear
+  if (variant == "never") begin
+    wait_last_retrain(stay, 60000);
+  end else begin
+    start = cycle;
+    while ((stay == "a" ? fresh_at_a : fresh_at_b) == 0) begin
+      @(posedge clk);
+      if (cycle - start > 40000) begin
+        fail_test($sformatf("%s never received a FRESH header", stay));
+        break;
+      end
+    end
+    $display("%0d: %s received the first FRESH header", cycle, stay);
+  end
+  partial_tags(stay, partial, 2);
+  writes_at_clear = outstanding_writes(stay);
+  $display("%0d: %s has %0d part-delivered reads and %0d writes outstanding before the clear",
+           cycle, stay, partial.size(), writes_at_clear);
+  if (partial.size() == 0) fail_test("no read was part-delivered with beats left at the clear");
+  if (writes_at_clear == 0) fail_test("no write was outstanding at the clear");
+
+  // Clear on the other side
+  if (variant == "never") begin
+    wait_status(stay, STATUS_FAILED, 60000, ok);
+    clear_at = cycle + longint'(ClearMargin);
+    if (ok) $display("%0d: %s reached FAILED", cycle, stay);
+  end else begin
+    clear_at = (stay == "a" ? fresh_at_a : fresh_at_b) + longint'(PeerClearMargin);
+  end
+  while (cycle < clear_at) @(posedge clk);
+  set_strict(stay, clear_at);
+  set_stale_m_watch(stay, 1);
+
+  // The old session of the other side completes with SLVERR
+  wait_phase(stay, 0, 30000, "old session");
+  split = failed_count(stay, partial);
+  slverr_reads = stay == "a" ? u_a_mgr.slverr_reads : u_b_mgr.slverr_reads;
+  slverr_writes = stay == "a" ? u_a_mgr.slverr_writes : u_b_mgr.slverr_writes;
+  $display("%0d: %0d of %0d part-delivered reads ended in SLVERR beats", cycle, split,
+           partial.size());
+  $display("%0d: %s completed %0d reads and %0d writes with SLVERR", cycle, stay, slverr_reads,
+           slverr_writes);
+  if (split != partial.size()) fail_test("a part-delivered read ended without SLVERR beats");
+  if (writes_at_clear != 0 && slverr_writes == 0) fail_test("no write completed with SLVERR");
+
+  // Requests while FAILED complete at once, then software retrains
+  if (variant == "never") begin
+    set_request_limit(stay, 1000);
+    set_phase_limit(stay, 1);
+    wait_phase(stay, 1, 400, "requests while FAILED");
+    expect_state(stay, StateFailed, "after its requests");
+    expect_reg(stay, CNT_RETRAIN, RetrainLimitReset + 1, "CNT_RETRAIN");
+    expect_reg(stay, CNT_LINK_FAIL, 1, "CNT_LINK_FAIL");
+    expect_reg(stay, CNT_PEER_RESET, 0, "CNT_PEER_RESET");
+    write_reg(stay, CTRL, 32'h0);
+    repeat (10) @(posedge clk);
+    expect_state(stay, StateDisabled, "after the TRAIN_EN clear");
+    relink_both(60000);
+  end else begin
+    fork
+      wait_status("a", LINK_UP, 40000, ok_a);
+      wait_status("b", LINK_UP, 40000, ok_b);
+    join
+    if (ok_a && ok_b) $display("%0d: link up again on both instances", cycle);
+    expect_reg(stay, CNT_PEER_RESET, 1, "CNT_PEER_RESET");
+    expect_reg(stay, CNT_LINK_FAIL, 0, "CNT_LINK_FAIL");
+    read_reg(stay, CNT_RETRAIN, data);
+    $display("%0d: %s counted %0d retrains", cycle, stay, data);
+    if (variant == "quick" && data != 0) fail_test("retrain counted on a quick peer reset");
+    if (variant == "late" && (data == 0 || data > RetrainLimitReset)) begin
+      fail_test($sformatf("%0d retrains counted on a late peer reset", data));
+    end
+  end
+  expect_reg(reset_side, CNT_RETRAIN, 0, "CNT_RETRAIN of the reset side");
+  expect_reg(reset_side, CNT_LINK_FAIL, 0, "CNT_LINK_FAIL of the reset side");
+  expect_reg(reset_side, CNT_PEER_RESET, 0, "CNT_PEER_RESET of the reset side");
+
+  // Same-ID traffic both ways in the new session
+  set_stale_m_watch(stay, 0);
+  load_new_session();
+  set_request_limit(stay, 1000);
+  open_session();
+  $display("%0d: new session opened", cycle);
+  wait_traffic(200000);
+  check_session();
+  report_loss(test_name);
+endtask
+
+// Retrain limit exceeded with reads part-delivered and writes part-accepted
+task automatic test_link_fail_partial();
+  int partial_a[$];
+  int partial_b[$];
+  bit ok_a;
+  bit ok_b;
+  reset_both();
+  load_case();
+  slow_memories();
+  u_a_mem.interleave = 1;
+  u_b_mem.interleave = 1;
+  u_a_mem.r_gap_pct = 50;
+  u_b_mem.r_gap_pct = 50;
+  zero_slverr_watch = 1;
+  u_a_mgr.phase_limit = 0;
+  u_b_mgr.phase_limit = 0;
+  u_a_mgr.accept_slverr = 1;
+  u_b_mgr.accept_slverr = 1;
+  link_up_both();
+  start_traffic();
+
+  // Kill the channel both ways
+  wait_busy("a", 20000);
+  wait_busy("b", 20000);
+  report_outstanding("a");
+  report_outstanding("b");
+  u_ab.spoil_next = 32'h7FFF_FFFF;
+  u_ba.spoil_next = 32'h7FFF_FFFF;
+  $display("%0d: channel dead both ways", cycle);
+
+  // Sample both sides before their clear
+  resumed_write_a = -1;
+  resumed_write_b = -1;
+  watched_write_a = -1;
+  watched_write_b = -1;
+  w_resume_watch  = 1;
+  fork
+    begin
+      wait_last_retrain("a", 100000);
+      partial_tags("a", partial_a, 2);
+      $display("%0d: A has %0d part-delivered reads, W burst part-accepted %0b", cycle,
+               partial_a.size(), a_w_mid);
+      wait_status("a", STATUS_FAILED, 100000, ok_a);
+      strict_a = cycle + longint'(ClearMargin);
+    end
+    begin
+      wait_last_retrain("b", 100000);
+      partial_tags("b", partial_b, 2);
+      $display("%0d: B has %0d part-delivered reads, W burst part-accepted %0b", cycle,
+               partial_b.size(), b_w_mid);
+      wait_status("b", STATUS_FAILED, 100000, ok_b);
+      strict_b = cycle + longint'(ClearMargin);
+    end
+  join
+  if (ok_a && ok_b) $display("%0d: both instances FAILED", cycle);
+  if (partial_a.size() == 0) fail_test("A had no part-delivered read at the clear");
+  if (partial_b.size() == 0) fail_test("B had no part-delivered read at the clear");
+
+  // Every outstanding transaction completes
+  fork
+    wait_phase("a", 0, 30000, "old session");
+    wait_phase("b", 0, 30000, "old session");
+  join
+  w_resume_watch = 0;
+  $display("%0d: writes part-accepted at the clear: A tag %0d, B tag %0d", cycle, resumed_write_a,
+           resumed_write_b);
+  if (resumed_write_a < 0) fail_test("A had no part-accepted write at the clear");
+  if (resumed_write_b < 0) fail_test("B had no part-accepted write at the clear");
+  $display("%0d: SLVERR completions: A reads %0d writes %0d, B reads %0d writes %0d", cycle,
+           u_a_mgr.slverr_reads, u_a_mgr.slverr_writes, u_b_mgr.slverr_reads,
+           u_b_mgr.slverr_writes);
+  $display("%0d: part-delivered reads ending in SLVERR: A %0d of %0d, B %0d of %0d", cycle,
+           failed_count("a", partial_a), partial_a.size(), failed_count("b", partial_b),
+           partial_b.size());
+  if (failed_count(
+          "a", partial_a
+      ) != partial_a.size() || failed_count(
+          "b", partial_b
+      ) != partial_b.size()) begin
+    fail_test("a part-delivered read ended without SLVERR beats");
+  end
+  $display("%0d: BRESP of the part-accepted writes: A %0d, B %0d", cycle, watched_bresp_a,
+           watched_bresp_b);
+  if (watched_write_a >= 0 && watched_bresp_a != int'(SLVERR)) begin
+    fail_test($sformatf("A part-accepted write ended with BRESP %0d", watched_bresp_a));
+  end
+  if (watched_write_b >= 0 && watched_bresp_b != int'(SLVERR)) begin
+    fail_test($sformatf("B part-accepted write ended with BRESP %0d", watched_bresp_b));
+  end
+
+  // New requests get SLVERR at once
+  u_a_mgr.phase_limit = 1;
+  u_b_mgr.phase_limit = 1;
+  fork
+    wait_phase("a", 1, 400, "requests while FAILED");
+    wait_phase("b", 1, 400, "requests while FAILED");
+  join
+  expect_reg("a", CNT_RETRAIN, RetrainLimitReset + 1, "CNT_RETRAIN");
+  expect_reg("b", CNT_RETRAIN, RetrainLimitReset + 1, "CNT_RETRAIN");
+  expect_reg("a", CNT_LINK_FAIL, 1, "CNT_LINK_FAIL");
+  expect_reg("b", CNT_LINK_FAIL, 1, "CNT_LINK_FAIL");
+
+  // Clear TRAIN_EN, then retrain on a clean channel
+  u_ab.spoil_next = 0;
+  u_ba.spoil_next = 0;
+  u_a_apb.apb_write(CTRL, 32'h0);
+  u_b_apb.apb_write(CTRL, 32'h0);
+  repeat (10) @(posedge clk);
+  expect_state("a", StateDisabled, "after the TRAIN_EN clear");
+  expect_state("b", StateDisabled, "after the TRAIN_EN clear");
+  load_new_session();
+  relink_both(60000);
+  open_session();
+  wait_traffic(200000);
+  check_session();
+endtask
