@@ -62,7 +62,8 @@ First review
      - high
      - WVALID rises once the burst's AW is presented and its beats are
        buffered.
-     - ``rand_traffic`` with the memory mode that holds AWREADY until WVALID
+     - ``rand_traffic``, in which the memory on instance A's ``m_axi`` holds
+       AWREADY low until WVALID is high.
    * - DR6
      - The W buffer does not fit one macro with strobes inline, and R needs
        11 sideband bits per beat.
@@ -77,8 +78,13 @@ First review
        link layer never relies on the PHY to report that the peer has gone.
      - ``peer_reset``: one instance is reset and left disabled, and every
        request of the other completes exactly once as it fails.
-       ``link_fail``: the retrain limit is exceeded with traffic
-       outstanding.
+       ``peer_reset_a_never`` and ``peer_reset_b_never``: the same with
+       traffic both ways, then new requests complete with SLVERR until
+       software clears ``TRAIN_EN`` and a new session runs.
+       ``peer_reset_a_late`` and ``peer_reset_b_late``: the reset instance
+       comes back after the other has started to retrain and before it
+       fails. ``link_fail`` and ``link_fail_partial``: the retrain limit is
+       exceeded with traffic outstanding.
    * - DR8
      - Staged messages cross a reset into the new session. Stale R beats
        complete a new read with the same ID, and an AR completed with SLVERR
@@ -89,6 +95,9 @@ First review
        issued before the clear has completed.
      - ``held_ready_reset``: no request of the old session reaches the far
        ``m_axi``, and same-ID reads in the new session get new data.
+       ``peer_reset_a`` and ``peer_reset_b``: R staging of the far
+       ``m_axi`` full behind R credits at zero when the peer resets, then
+       same-ID reads and writes both ways in the new session.
    * - DR9
      - The clear removed a transfer while its VALID was high, so BID or
        BRESP changed under BVALID.
@@ -99,7 +108,9 @@ First review
        ``train_en_fall``. These tests found that a response queued behind
        the presented one left unchanged after the clear. Such a response is
        now turned into SLVERR, so only the presented transfer completes
-       as it was.
+       as it was. The ``peer_reset_a`` and ``peer_reset_b`` tests and their
+       variants run the same checker through a peer reset with traffic
+       both ways.
    * - DR10
      - A run of consecutive losses was repaired one flit per round trip.
      - medium
