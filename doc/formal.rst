@@ -4,12 +4,13 @@ Formal verification
 The SymbiYosys proofs check, at small sizes, the properties that simulation
 misses most easily: the AXI handshake rules of the two ports, exactly-once and
 in-order delivery of sequenced flits, credit bounds and a response bound on a
-clean channel. Two harnesses hold them. The unit harnesses wrap
-``bry_axi_sub`` and ``bry_axi_mgr`` alone in a free environment. The link
-harness joins two instances of the link layer (``bry_axi_sub``,
-``bry_axi_mgr``, ``bry_pack``, ``bry_replay``, ``bry_reorder`` and
-``bry_unpack``, without ``bry_protect`` and ``bry_lsm``) through a channel that
-drops flits.
+clean channel. The unit harnesses wrap ``bry_axi_sub`` and ``bry_axi_mgr``
+alone in a free environment. The sequencing harness joins two
+``bry_replay`` and ``bry_reorder`` pairs through a channel that loses and
+spoils flits. The link harness joins two instances of the link layer
+(``bry_axi_sub``, ``bry_axi_mgr``, ``bry_pack``, ``bry_replay``,
+``bry_reorder`` and ``bry_unpack``, without ``bry_protect`` and ``bry_lsm``)
+through the same channel.
 
 Running the proofs
 ------------------
@@ -22,10 +23,11 @@ Command                                What it does
 ``bash formal/run.sh NAME DIR``        The same without make, work files in DIR
 =====================================  ==========================================
 
-Each proof is one ``.sby`` file in ``formal/`` with up to three tasks, and the
-tasks of a proof run in parallel. ``run.sh`` prints one line per proof with
-the result of every task, its engine, its depth (or ``unbounded``) and its run
-time, and exits non-zero when any task fails, errors, times out or stays
+Each proof is one ``.sby`` file in ``formal/``. ``run.sh`` runs the tasks of a
+proof at most three at a time (``FORMAL_JOBS`` changes the limit), reports
+each task as it starts and ends, and then prints one line per proof with the
+result of every task, its engine, its depth (or ``unbounded``) and its run
+time. It exits non-zero when any task fails, errors, times out or stays
 undecided. A proof whose units are missing from ``rtl/`` is reported as
 ``FAIL (missing unit ...)``. Work files go to ``build/formal/NAME_TASK``, and
 the sby output of each task to ``build/formal/NAME_TASK.log``.
@@ -33,126 +35,192 @@ the sby output of each task to ``build/formal/NAME_TASK.log``.
 Yosys reads the design with ``read_slang -D SYNTHESIS``, which leaves out the
 units' own concurrent assertions (Yosys takes neither ``|->`` nor ``##``). The
 formal copy of every property is a single clocked expression over registered
-history in the harness. Before the proof, the script maps memories and wide
-multiplexers to single bits (``memory_map``, ``techmap``, ``simplemap``), so
+history in the harness. The scripts map memories to flops (``memory_map``), so
 that data bits outside every property are removed with the logic they feed.
+
+The link-layer units take their slot width as a parameter (``SlotW`` of
+``bry_replay``, ``bry_reorder`` and the flit, payload and release interfaces),
+whose default is the product's 128 bits. The parameter changes widths only.
 
 Proofs
 ------
 
-=====================  =======================================================  ==========================  ========
-Proof                  Shows                                                    Engine and depth            Run time
-=====================  =======================================================  ==========================  ========
-``axi_sub_handshake``  R and B on ``s_axi`` hold VALID and payload until        ``prove``: abc pdr,         31 s
+The run times below were measured on an 8-core machine shared with other
+builds, at a load average near 20, which made the bounded tasks about twice
+as slow as on a quiet machine. The cover tasks of the unit proofs took 34 s
+and 22 s.
+
+=====================  =======================================================  ============================  ========  ======
+Proof                  Shows                                                    Engine and depth              Run time  Result
+=====================  =======================================================  ============================  ========  ======
+``axi_sub_handshake``  R and B on ``s_axi`` hold VALID and payload until        ``prove``: abc pdr,           77 s      pass
                        READY. B comes only for a write whose WLAST was          unbounded
                        accepted. W is accepted only after its AW, and the
                        write table never exceeds ``MaxOutstanding``.
-                       R comes only for an outstanding read, with RLAST         ``rlast``: smtbmc           189 s
+                       R comes only for an outstanding read, with RLAST         ``rlast``: smtbmc             236 s     pass
                        exactly on its last beat.                                bitwuzla, depth 13
-``axi_mgr_handshake``  AW, W and AR on ``m_axi`` hold VALID and payload until   ``prove``: abc pdr,         25 s
+``axi_mgr_handshake``  AW, W and AR on ``m_axi`` hold VALID and payload until   ``prove``: abc pdr,           36 s      pass
                        READY. No W beat is presented before the AW of its       unbounded
                        burst.
-                       WLAST is exactly on beat ``len+1``.                      ``wlast``: smtbmc           347 s
+                       WLAST is exactly on beat ``len+1``.                      ``wlast``: smtbmc             378 s     pass
                                                                                 bitwuzla, depth 20
-``seq_order``          Every DATA flit accepted by ``bry_replay`` is released   ``check``: abc bmc3,        not run
-                       by the far ``bry_reorder`` once and in order.            depth 40
-``credit_bound``       For every channel the sender's credits in use never      ``check``: abc bmc3,        not run
+``seq_order``          Every DATA flit that ``bry_replay`` takes is released    ``prove``: abc pdr,           542 s     time-
+                       by the far ``bry_reorder`` exactly once, in order and    unbounded, reorder depth 4              out
+                       with its own payload.
+                       The same to a bounded depth.                             ``bmc``: abc bmc3, depth 31,  523 s     pass
+                                                                                reorder depth 4
+                                                                                ``bmc_drop``: abc bmc3,       372 s     pass
+                                                                                depth 31, reorder depth 2
+``credit_bound``       For every channel the sender's credits in use never      ``check``: abc bmc3,          none      no result
                        exceed the far pool, and the far receive buffer never    depth 40
                        holds more than the sender counts in use.
-``resp_bound``         On a clean channel, while any response waits between     ``check``: abc bmc3,        not run
+``resp_bound``         On a clean channel, while any response waits between     ``check``: abc bmc3,          none      not run
                        the far ``m_axi`` and the near ``s_axi``, one reaches    depth 60
                        ``s_axi`` at least every 48 cycles.
-=====================  =======================================================  ==========================  ========
+=====================  =======================================================  ============================  ========  ======
 
-Every proof also has a ``cover`` task that must reach each antecedent of its
-properties (a stalled R or B beat, a remote and a local completion, a W burst
-that completes while AWREADY stays low, a flit released after a drop, a full
-credit pool, a response that waits half the bound). A cover that is not
-reached fails the proof, so a vacuous proof cannot pass.
+Every proof also has cover tasks that must reach each antecedent of its
+properties. A cover that is not reached fails the proof, so a vacuous proof
+cannot pass. The covers of ``seq_order`` are listed below. Those of the unit
+proofs reach a stalled R or B beat, a remote and a local completion and a W
+burst that completes while AWREADY stays low, all by step 6.
 
-The run times above were measured on an 8-core machine shared with other
-builds, and the cover tasks took 9 s and 12 s. ``make formal
-PROOF=axi_mgr_handshake`` also passes on the committed ``bry_axi_mgr`` (45 s
-prove, 275 s for the WLAST depth, 20 s cover). The link proofs (``seq_order``,
-``credit_bound`` and ``resp_bound``) have not run to a result, because Yosys
-did not finish preparing the two-instance model in the time tried, so
-``run.sh`` reports them as failures. Their depths and the response bound are
-starting values, to be confirmed once they run.
+The R and WLAST properties of the unit proofs depend on lengths held in tables
+and FIFOs, and abc pdr did not converge on them within 15 minutes, either as
+written or with a single watched burst, so they are proved to a bounded
+depth. The solver time grows about threefold per step past step 11, which
+sets the depths of 13 and 20.
 
-Unit harnesses
---------------
+Sequencing proof
+----------------
 
-The unit harnesses drive every input freely, subject to the assumptions below,
-and reset the unit in the first cycle. Reset may be asserted again at any
-later cycle.
+``bry_seq_fv`` holds two ``bry_replay`` and ``bry_reorder`` pairs at sequence
+width 4, replay depth 4 and slot width 4, so the send window is 4 flits. Each
+``bry_replay`` sends through a ``bry_fv_channel`` to the far ``bry_reorder``,
+and each ``bry_reorder`` returns its ack, NAK and peer header state to its own
+``bry_replay``. A payload source (``bry_fv_source``) stands in for
+``bry_pack`` and an order checker (``bry_fv_order``) for ``bry_unpack``.
 
-``bry_axi_sub_fv`` runs ``bry_axi_sub`` with ``MaxOutstanding`` 2, two IDs and
-bursts of up to four beats. The link control (``clear`` and ``open``) is
-free, so link failure, local SLVERR completion and illegal bursts are all
-exercised.
+The channel registers each row for one cycle. On any flit it can instead
+deliver a spoiled flit, whose two rows arrive with ``valid`` low and with free
+header and slot content, which is how ``bry_protect`` delivers a flit that
+fails its CRC or FEC check. A lost flit looks the same to ``bry_reorder``, so
+one input covers loss and corruption. The loss pattern is free in every cycle.
 
-``bry_axi_mgr_fv`` runs ``bry_axi_mgr`` with ``MaxOutstanding`` 2 and bursts of
-up to four beats, with ``clear`` free.
+The link control of both sides is held in RUN with ``data_ok`` high,
+``clear`` low and ``full_resend`` low. ``NAK_HOLDOFF`` is 4 and
+``REPLAY_TIMEOUT`` is 16, scaled to the harness round trip of about 13
+cycles, and the timeout still starts full resends.
 
-=======================  ==============================================================
-Harness                  Assumption
-=======================  ==============================================================
-both                     The AXI partner holds VALID and payload until READY and
-                         drives no VALID in reset.
-``bry_axi_sub_fv``       The manager ends every write burst with WLAST on beat
-                         ``len+1``.
-``bry_axi_sub_fv``       The packer pops W staging only for a burst whose AW it has
-                         already taken.
-``bry_axi_sub_fv``       ``r_rx`` and ``b_rx`` hold their heads until taken or
-                         cleared, and deliver responses only for requests taken from
-                         the staging since the last clear, per ID in order, with
-                         RLAST on beat ``len+1`` and B only after the burst's WLAST
-                         left the staging.
-``bry_axi_mgr_fv``       ``aw_rx``, ``ar_rx`` and ``w_rx`` hold their heads until
-                         taken or cleared.
-``bry_axi_mgr_fv``       The subordinate sends R only while a read is open and B
-                         only for a write whose AW and WLAST it has taken.
-=======================  ==============================================================
+The source offers a new flit in any cycle (a free input) and numbers its flits
+with a 5-bit tag. The payload is data-independent: neither unit looks at slot
+content, so one watched flit per run is enough. A free, constant tag selects
+the watched flit, which alone carries a one in bit 0 of slot 0 and in bit 1
+of slot 8. The checker counts releases and asserts, for each release:
 
-What the unit harnesses cut:
+- a flit is in flight (``a_release_sent``), so nothing is released twice or
+  made up;
+- its sequence number is the release count modulo 16 (``a_release_seq``);
+- its two marked bits are set exactly when the release count equals the
+  watched tag (``a_release_data``), so the released flit is the one sent with
+  that count, with both rows.
 
-- Data and strobes are checked on their two lowest bits, and every other data
-  bit is left undriven by the properties and removed. Each data bit takes the
-  same path, so the two bits stand for all of them.
-- Addresses on ``s_axi`` carry their 12 page-offset bits, which are all that
-  the burst legality check reads.
-- IDs take two values, and ``len`` is below 4.
+``a_tag_room`` keeps the number of flits in flight below 31 so the 5-bit tags
+never alias, and ``a_row1_taken`` checks that ``bry_replay`` takes row 1 of a
+payload in the cycle after row 0.
 
-The R and WLAST properties depend on lengths held in tables and FIFOs, and abc
-pdr did not converge on them within 15 minutes, either as written or with a
-single watched burst, so they are proved to a bounded depth. The solver time
-grows about threefold per step past step 11, which sets the depths of 13 and
-20. Every cover of the two proofs is reached by step 6, including a remote and
-a local RLAST and a whole W burst ahead of AWREADY.
+==============  =============  ==================================================  ======
+Task            Reorder depth  Cover                                               Step
+==============  =============  ==================================================  ======
+``cover``       4              a release (``c_release``)                           5
+``cover``       4              the release of a lost DATA flit                     17
+                               (``c_lost_released``)
+``cover_drop``  2              a release                                           5
+``cover_drop``  2              a DATA flit dropped beyond the reorder buffer       7
+                               (``c_drop``)
+``cover_drop``  2              the release of a lost DATA flit                     17
+``cover_drop``  2              the release of a flit dropped beyond the buffer     23
+                               (``c_drop_delivered``)
+==============  =============  ==================================================  ======
+
+Both cover tasks run to depth 28 with smtbmc yices and took 24 s and 39 s.
+
+What the sequencing harness cuts, and why:
+
+- Data flows from side 0 to side 1 only. Every header, NULL or DATA, carries
+  the ack and NAK state, so flits sent by side 1 change nothing that side 1
+  receives. Both units are the same RTL, so the other direction is the same
+  proof.
+- ``full_resend`` (a retrain) is held low. The replay timeout starts the same
+  full resend inside the proof.
+- The clear is held low. A clear fails every outstanding transaction, so
+  exactly-once does not extend across it.
+- Only the two marked bits of the payload are compared, so Yosys removes the
+  other data bits of both buffers. Every bit of a row takes the same path
+  through the RAM word and the output register, and the bound checker
+  compares every slot at product size.
+
+The unbounded task has not closed. abc pdr ran the full 540 s at frame 16
+without a result, and it did no better in three earlier forms of the harness:
+with data in both directions and a free ``full_resend`` (stopped at frame 16
+after 5 minutes), with every payload bit free and watched (frame 16), and
+with the data check left out (frame 18 after 4 minutes). k-induction would
+need helper invariants that relate the replay map, the free list, the reorder
+valid bits and the RAM contents to the tags, and none are written.
+
+The bounded tasks reach depth 31, that is 31 cycles after reset, in about four
+minutes each. Solver time roughly doubles per step from step 26. At the
+harness round trip the sender moves at most about one flit every three cycles,
+so depth 31 covers about 10 flits and a loss with its resend (the loss cover
+is reached at step 17), but not a wrap of the 16 sequence numbers. Two full
+wraps with a loss in each would need a depth of about 140. ``seq_order``
+therefore does not meet its aim, and ``run.sh`` reports it as a failure
+because the unbounded task times out.
 
 Link harness
 ------------
 
 ``bry_link_fv`` holds two ``bry_link_fv_side`` instances at sequence width 4,
 replay and reorder depth 4, R and W buffers of 4 beats, AW, AR and B queues of
-4 entries and ``MaxOutstanding`` 2. The channel moves each transmitted row to
-the far ``bry_reorder`` one cycle later and can drop any flit whole, which is
-also what a corrupted flit becomes, because a bad flit never reaches
-``bry_reorder``. The ``bry_link_if`` of each side comes from the harness:
-``clear`` low, ``open`` high, the handshake state FRESH for one cycle, SYNC for
-two and then RUN, ``data_ok`` high in RUN. The timers are registers loaded in
-reset with ``NAK_HOLDOFF`` 4, ``REPLAY_TIMEOUT`` 16 and ``RESP_WEIGHT`` 2.
+4 entries and ``MaxOutstanding`` 2, joined by two ``bry_fv_channel``
+instances. ``bry_pack`` and ``bry_unpack`` build and parse messages whose
+layout fixes the slot width at 128 bits, and the AXI data is 1,024 bits, so
+this harness runs the units at the product's widths. The ``bry_link_if`` of
+each side comes from the harness: ``clear`` low, ``open`` high, the handshake
+state FRESH for one cycle, SYNC for two and then RUN, ``data_ok`` high in RUN.
+The timers are registers loaded in reset with ``NAK_HOLDOFF`` 4,
+``REPLAY_TIMEOUT`` 16 and ``RESP_WEIGHT`` 2.
 
 Each ``s_axi`` is driven by a free manager that issues legal INCR bursts of one
-or two beats with two IDs, and each ``m_axi`` by ``bry_fv_axi_mem``, an in-order
-subordinate with free READY and VALID timing.
+or two beats with two IDs, and each ``m_axi`` by ``bry_fv_axi_mem``, an
+in-order subordinate with free READY and VALID timing. Data on both ports is
+cut to 2 bits, and addresses to 8 bits.
 
-Delivery is checked with a signature. Each payload that ``bry_replay`` accepts
-is folded to 8 bits (the 16 low bits of every slot) and stored by acceptance
-count. Each flit that the far ``bry_reorder`` releases is folded the same way
-and compared with the entry of its release count. Data on both AXI ports is
-free, so a lost, repeated or reordered flit can always be given content that
-changes the signature, and the solver finds it.
+The credit properties read ``in_use`` of the sender's ``bry_pack`` and the
+buffer counts of the far ``bry_unpack``. The response bound counts B and R
+transfers that leave the far ``m_axi`` and reach the near ``s_axi``, and
+asserts that while any is pending one reaches ``s_axi`` at least every 48
+cycles, with READY held high by the near manager and no loss on the channel.
+
+Neither proof has run to a result. With the preparation script now in
+``credit_bound.sby`` (``hierarchy``, ``proc``, ``flatten``, ``memory_map``,
+``opt -fast``), Yosys takes about four minutes to read and map the two
+instances, and the ``check`` pass of the preparation that sby adds before the
+engine then ran for ten minutes without finishing, so the bounded engine never
+started. A version of the script that began with ``prep`` sat in its own
+``check`` pass for six minutes before it was stopped. A second attempt
+mapped every cell to single bits and kept only the input cone of the
+assertions and assumptions: the cone still held about 1.3 million cells and
+300,000 flop bits. Which paths pull the 1,024-bit beats into the cone has not
+been analysed. ``resp_bound`` uses the same harness and
+preparation and was not started. The depths in the table are starting values,
+and the response bound of 48 cycles has not been checked against the harness
+round trip. Both proofs therefore fail in ``run.sh``.
+
+A smaller model would need ``bry_pack`` and ``bry_unpack`` to take a narrow
+beat and slot width, which their message formats do not allow today, or a
+harness that drives the packer's staging and the unpacker's outputs directly
+in place of ``bry_axi_sub`` and ``bry_axi_mgr``.
 
 Concurrent checkers
 -------------------
@@ -168,28 +236,38 @@ R and B hold, B after WLAST, RLAST      ``bry_axi_sub_sva`` (``a_r_hold``, ``a_b
                                         ``a_w_after_aw``, ``a_writes_bound``)
 AW, W and AR hold, W after AW, WLAST    ``bry_axi_mgr_sva`` (``a_aw_hold``, ``a_w_hold``,
                                         ``a_ar_hold``, ``a_w_after_aw``, ``a_wlast``)
-Flit delivery, credits, response bound  ``bry_link_sva`` in ``formal/`` (``a_release_sent``,
-                                        ``a_release_order``, ``a_in_use_bound``,
-                                        ``a_held_bound``, ``a_resp_bound``)
+Flit delivery                           ``bry_link_order_sva`` (``a_release_sent``,
+                                        ``a_release_seq``, ``a_release_data``,
+                                        ``a_tag_room``)
+Credits                                 ``bry_link_credit_sva`` (``a_in_use_bound``,
+                                        ``a_held_bound``)
+Response bound                          none yet
 ======================================  ===================================================
 
 The cover of a W burst that completes while AWREADY stays low is also in
 ``bry_axi_mgr_wfirst_sva`` in ``formal/``, which binds itself to
 ``bry_axi_mgr``.
 
-``bry_link_sva`` checks one direction. Bind two of them into the two-instance
-testbench, one per direction: ``sent_*`` from the accepted ``payload`` rows of
-one ``bry_top``, ``released_*`` from the ``rx_rows`` of the other, ``in_use``
-from the sender's ``u_pack.in_use``, ``held`` from the far ``u_unpack`` buffer
-counts, and the B and R handshakes of the far ``m_axi`` and the near ``s_axi``.
-Tie ``clean`` low whenever the channel model injects errors, because the
-response bound holds only on a clean channel.
+``bry_link_order_sva`` and ``bry_link_credit_sva`` span both instances, so
+they are bound into the two-instance testbench, once per direction. The order
+checker keeps every payload that ``bry_replay`` takes, at full width, by its
+count since the sender's last reset or clear, and compares each flit that the
+far ``bry_reorder`` releases with it. From a clear or reset of the sender it
+skips the checks until the receiver has cleared too, because flits of the old
+sequence can still be released in between. The credit checker skips its
+checks from a clear of either side until the other side has cleared, because
+the far buffer keeps its entries until its own clear.
+
+Both checkers held in ``rd_stream`` (seed 3), ``replay_storm`` (seed 11, with
+its flit and byte errors), ``peer_reset``, ``link_fail`` and
+``held_ready_reset`` (seed 1). ``replay_storm`` fails its throughput target
+there as a known issue, with no checker error.
 
 Not proved
 ----------
 
 - Nothing crosses ``bry_protect`` or ``bry_lsm``. Training, retraining, link
-  failure and the clear are outside the link harness, which holds ``clear``
-  low.
+  failure and the clear are outside the sequencing and link harnesses.
+- ``seq_order`` is bounded at depth 31, short of a sequence wrap.
 - The unit proofs of RLAST and WLAST are bounded.
 - Liveness is proved only as the bounded response bound on a clean channel.
