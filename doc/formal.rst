@@ -109,8 +109,8 @@ one input covers loss and corruption. The loss pattern is free in every cycle.
 
 The link control of both sides is held in RUN with ``data_ok`` high,
 ``clear`` low and ``full_resend`` low. ``NAK_HOLDOFF`` is 4 and
-``REPLAY_TIMEOUT`` is 16, scaled to the harness round trip of about 13
-cycles, and the timeout still starts full resends.
+``REPLAY_TIMEOUT`` is 16, scaled to the short round trip of the harness, and
+the timeout still starts full resends.
 
 The source offers a new flit in any cycle (a free input) and numbers its flits
 with a 5-bit tag. The payload is data-independent: neither unit looks at slot
@@ -160,22 +160,25 @@ What the sequencing harness cuts, and why:
   through the RAM word and the output register, and the bound checker
   compares every slot at product size.
 
-The unbounded task has not closed. abc pdr ran the full 540 s at frame 16
-without a result, and it did no better in three earlier forms of the harness:
-with data in both directions and a free ``full_resend`` (stopped at frame 16
-after 5 minutes), with every payload bit free and watched (frame 16), and
-with the data check left out (frame 18 after 4 minutes). k-induction would
-need helper invariants that relate the replay map, the free list, the reorder
-valid bits and the RAM contents to the tags, and none are written.
+The unbounded task has not closed. abc pdr ran the full 540 s without a result,
+reaching frame 15 at most. Earlier forms of the harness did no better: with
+data in both directions, a free ``full_resend`` and every payload bit watched
+(frame 16 when stopped after about 5 minutes), in the present one-way form for
+10 minutes (frame 16), and with the data check left out (frame 18 when stopped
+after about 4 minutes). k-induction would need helper invariants that relate
+the replay map, the free list, the reorder valid bits and the RAM contents to
+the tags, and none are written.
 
-The bounded tasks reach depth 31, that is 31 cycles after reset, in about four
-minutes each. Solver time roughly doubles per step from step 26. At the
-harness round trip the sender moves at most about one flit every three cycles,
-so depth 31 covers about 10 flits and a loss with its resend (the loss cover
-is reached at step 17), but not a wrap of the 16 sequence numbers. Two full
-wraps with a loss in each would need a depth of about 140. ``seq_order``
-therefore does not meet its aim, and ``run.sh`` reports it as a failure
-because the unbounded task times out.
+The bounded tasks reach depth 31, that is 31 cycles after reset. They took
+523 s and 372 s at the load given above, and 260 s for depth 31 with reorder
+depth 4 at a lower load. Solver time roughly doubles per step from step 26.
+With a window of 4 flits and the harness round trip, the sender moves roughly
+one flit every three cycles (an estimate from the pipeline stages, not a
+measurement), so depth 31 covers about 10 flits and a loss with its resend
+(the loss cover is reached at step 17), but not a wrap of the 16 sequence
+numbers. Two full wraps with a loss in each would need a depth of about 140.
+``seq_order`` therefore does not meet its aim, and ``run.sh`` reports it as a
+failure because the unbounded task times out.
 
 Link harness
 ------------
