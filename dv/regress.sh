@@ -35,7 +35,7 @@ run_one() {
 show() {
   local name=$1 seed=$2
   local log="$build/logs/${name}_${seed}.log"
-  grep -E "^(PASS|FAIL|MEASURE|[0-9]+ passed)|Assertion failed|%Error" "$log" | tail -n 12
+  grep -E "^(PASS|FAIL|MEASURE|STATS|[0-9]+ passed)|Assertion failed|%Error" "$log" | tail -n 14
   read -r rc secs < "$log.rc"
   echo "regress: $name seed $seed exit $rc after $secs s"
   return "$rc"

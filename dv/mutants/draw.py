@@ -97,7 +97,7 @@ def main():
         existing = list(csv.reader(lines, delimiter="\t"))[1:]
     taken = {(row[2], row[3]) for row in existing}
     rows = existing
-    next_id = len(existing) + 1
+    next_id = max((int(row[0][1:]) for row in existing), default=0) + 1
     for entry in drawn:
         unit, path, number = entry.split("\t")
         if (path, number) in taken:

@@ -12,8 +12,13 @@ contain. It then drew 15 lines of each kind once with shuf from a fixed random s
 first matching operator's result as the new text. draw.py leaves the test column empty. The column names
 the test that is expected to catch the row. It was filled in before the first run. For M05, M13 and M27 the
 first choice (rand_traffic 1, rand_traffic 5, rand_traffic 5) let the mutant survive, and the column now names
-an existing test that was seen to catch it. The other columns of a row are never edited. A row is removed only when it no
-longer builds or its line has gone, and a later draw only appends rows.
+an existing test that was seen to catch it. The other columns of a row are never edited, except that the line number
+follows the line when an RTL change moves it. A row is removed only when it no longer builds or its line has gone, and a
+later draw only appends rows.
+
+The rewrite of bry_unpack for whole-flit parsing removed the lines of M11, M19, M22 and M29, so those rows left the
+table. Four rows (M31 to M34) were then appended by draws with the seeds berehynia-2, berehynia-4 and berehynia-5, with
+their tests named before the first run.
 
 | column | content |
 |---|---|
