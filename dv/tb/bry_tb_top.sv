@@ -1,7 +1,7 @@
 // Two-instance testbench
 
 module bry_tb_top #(
-    parameter int unsigned LinkDepth = 128
+    parameter int unsigned LinkDepth = 256
 );
   import bry_tb_pkg::*;
 
