@@ -46,9 +46,8 @@ Proofs
 ------
 
 The run times below were measured on an 8-core machine shared with other
-builds, at a load average near 20, which made the bounded tasks about twice
-as slow as on a quiet machine. The cover tasks of the unit proofs took 34 s
-and 22 s.
+builds, at load averages between 8 and 20. The cover tasks of the unit proofs
+took 34 s and 22 s.
 
 =====================  =======================================================  ============================  ========  ======
 Proof                  Shows                                                    Engine and depth              Run time  Result
@@ -64,12 +63,12 @@ Proof                  Shows                                                    
                        burst.
                        WLAST is exactly on beat ``len+1``.                      ``wlast``: smtbmc             378 s     pass
                                                                                 bitwuzla, depth 20
-``seq_order``          Every DATA flit that ``bry_replay`` takes is released    ``prove``: abc pdr,           542 s     time-
+``seq_order``          Every DATA flit that ``bry_replay`` takes is released    ``prove``: abc pdr,           540 s     time-
                        by the far ``bry_reorder`` exactly once, in order and    unbounded, reorder depth 4              out
                        with its own payload.
-                       The same to a bounded depth.                             ``bmc``: abc bmc3, depth 31,  523 s     pass
+                       The same to a bounded depth.                             ``bmc``: abc bmc3, depth 31,  235 s     pass
                                                                                 reorder depth 4
-                                                                                ``bmc_drop``: abc bmc3,       372 s     pass
+                                                                                ``bmc_drop``: abc bmc3,       175 s     pass
                                                                                 depth 31, reorder depth 2
 ``credit_bound``       For every channel the sender's credits in use never      ``check``: abc bmc3,          none      no result
                        exceed the far pool, and the far receive buffer never    depth 40
@@ -143,7 +142,7 @@ Task            Reorder depth  Cover                                            
                                (``c_drop_delivered``)
 ==============  =============  ==================================================  ======
 
-Both cover tasks run to depth 28 with smtbmc yices and took 24 s and 39 s.
+Both cover tasks run to depth 28 with smtbmc yices and took 10 s and 14 s.
 
 What the sequencing harness cuts, and why:
 
@@ -161,7 +160,7 @@ What the sequencing harness cuts, and why:
   compares every slot at product size.
 
 The unbounded task has not closed. abc pdr ran the full 540 s without a result,
-reaching frame 15 at most. Earlier forms of the harness did no better: with
+reaching frame 17 at most. Earlier forms of the harness did no better: with
 data in both directions, a free ``full_resend`` and every payload bit watched
 (frame 16 when stopped after about 5 minutes), in the present one-way form for
 10 minutes (frame 16), and with the data check left out (frame 18 when stopped
@@ -170,8 +169,8 @@ the replay map, the free list, the reorder valid bits and the RAM contents to
 the tags, and none are written.
 
 The bounded tasks reach depth 31, that is 31 cycles after reset. They took
-523 s and 372 s at the load given above, and 260 s for depth 31 with reorder
-depth 4 at a lower load. Solver time roughly doubles per step from step 26.
+235 s and 175 s at a load average near 9, and 523 s and 372 s at a load
+average near 20, so a busy machine can bring them close to their 600 s limit. Solver time roughly doubles per step from step 26.
 With a window of 4 flits and the harness round trip, the sender moves roughly
 one flit every three cycles (an estimate from the pipeline stages, not a
 measurement), so depth 31 covers about 10 flits and a loss with its resend
