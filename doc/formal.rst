@@ -63,7 +63,7 @@ Proof                  Shows                                                    
                        burst.
                        WLAST is exactly on beat ``len+1``.                      ``wlast``: smtbmc             378 s     pass
                                                                                 bitwuzla, depth 20
-``seq_order``          Every DATA flit that ``bry_replay`` takes is released    ``prove``: abc pdr,           540 s     time-
+``seq_order``          Every DATA flit that ``bry_replay`` takes is released    ``prove``: abc pdr,           543 s     time-
                        by the far ``bry_reorder`` exactly once, in order and    unbounded, reorder depth 4              out
                        with its own payload.
                        The same to a bounded depth.                             ``bmc``: abc bmc3, depth 31,  235 s     pass
