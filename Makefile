@@ -7,6 +7,7 @@ SEED     ?= 1
 FLIT_ERR ?= 0
 BYTE_ERR ?= 0
 PROOF    ?=
+UNIT     ?=
 JOBS     ?= $(shell nproc)
 
 RTL_F    := rtl/bry.f
@@ -25,7 +26,7 @@ LINT     := verilator --lint-only -Wall -Wno-UNUSEDPARAM rtl/bry_lint.vlt
 VFLAGS   := --binary --timing --assert -Wno-fatal -x-initial unique -x-assign unique \
             --build-jobs $(JOBS) -O2 -CFLAGS -O1
 
-.PHONY: all lint elab test model formal mutants synth pnr venv clean
+.PHONY: all lint elab test model formal mutants synth gls pnr venv clean
 
 all: lint elab test
 
@@ -76,8 +77,11 @@ mutants: venv $(TB_BIN)
 synth:
 	bash syn/run.sh synth $(BUILD)/syn
 
+gls:
+	bash dv/gls/run.sh $(BUILD)/gls $(BUILD)/syn/results/asap7/bry_top/bry/1_2_yosys.v
+
 pnr:
-	bash syn/run.sh pnr $(BUILD)/pnr
+	bash syn/run.sh pnr $(BUILD)/pnr $(UNIT)
 
 clean:
 	rm -rf $(BUILD)

@@ -10,6 +10,16 @@ export VERILOG_FILES = $(addprefix $(BRY_ROOT)/,$(shell sed -e 's/\#.*//' $(BRY_
 export VERILOG_DEFINES = -DSYNTHESIS -DBRY_ASAP7_MACROS
 export SDC_FILE = $(BRY_ROOT)/syn/bry_top.sdc
 
+# Lay out one unit through its flat-port wrapper (BRY_UNIT=bry_lsm)
+ifneq ($(BRY_UNIT),)
+export DESIGN_NAME = $(BRY_UNIT)_flat
+export VERILOG_FILES += $(BRY_ROOT)/syn/$(BRY_UNIT)_flat.sv
+
+# Place pins on every track. The wrappers bring the 1,024-bit buses out as
+# pins (4,294 on bry_lsm), more than the default spacing fits around its die.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 

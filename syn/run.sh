@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
-# Synthesis and timing through the OpenROAD flow
+# Synthesis, layout and timing through the OpenROAD flow
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
 step=${1:-synth}
 work=$(realpath -m "${2:-build/syn}")
+unit=${3:-}
 : "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
 
 # Keep ABC from hanging on a long TMPDIR or a dumb terminal
@@ -13,19 +14,47 @@ export TMPDIR=/tmp
 
 mkdir -p "$work"
 flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$PWD/syn/config.mk" WORK_HOME="$work"
-      FLOW_VARIANT=bry NUM_CORES="${NUM_CORES:-4}")
+      NUM_CORES="${NUM_CORES:-4}")
+
+# Print the library files of one corner as the flow sees them
+corner_libs() {
+  "${flow[@]}" --no-print-directory "print-$1_LIB_FILES" | sed -n "s/^$1_LIB_FILES[:=] *//p"
+}
+
+# Time a netlist at one corner with OpenSTA
+run_sta() {
+  local corner=$1 netlist=$2 top=$3 spef=$4 log=$5 libs
+  libs=$(corner_libs "$corner")
+  [ -n "$libs" ] || { echo "$step: no $corner libraries from the flow"; exit 1; }
+  echo "$step: timing $top at corner $corner"
+  STA_LIBS="$libs" STA_NETLIST="$netlist" STA_TOP="$top" STA_SPEF="$spef" \
+    STA_SDC="$PWD/syn/bry_top.sdc" STA_CORNER="$corner" \
+    sta -no_init -exit syn/sta.tcl > "$log" 2>&1 || { tail -20 "$log"; exit 1; }
+}
 
 if [ "$step" = pnr ]; then
-  echo "pnr: running the flow to a routed design"
+  [ -n "$unit" ] || { echo "pnr: name a unit (make pnr UNIT=bry_lsm)"; exit 1; }
+  [ -f "syn/${unit}_flat.sv" ] || { echo "pnr: no flat-port wrapper syn/${unit}_flat.sv"; exit 1; }
+  flow+=(BRY_UNIT="$unit" FLOW_VARIANT="$unit")
+
+  echo "pnr: running the flow on $unit to a routed design"
   "${flow[@]}" finish
+
+  results="$work/results/asap7/bry_top/$unit"
+  for corner in WC BC; do
+    run_sta "$corner" "$results/6_final.v" "${unit}_flat" "$results/6_final.spef" \
+      "$work/logs/asap7/bry_top/$unit/sta_$corner.log"
+  done
+  python3 syn/pnr_report.py "$work" "$unit"
   exit 0
 fi
 
+flow+=(FLOW_VARIANT=bry)
 echo "synth: running yosys through the flow"
 "${flow[@]}" synth
 
-results=$(find "$work/results" -type d -path '*bry_top/bry' | head -n 1)
-reports=$(find "$work/reports" -type d -path '*bry_top/bry' | head -n 1)
+results="$work/results/asap7/bry_top/bry"
+reports="$work/reports/asap7/bry_top/bry"
 netlist="$results/1_synth.v"
 [ -s "$netlist" ] || netlist="$results/1_2_yosys.v"
 stat="$reports/synth_stat.txt"
@@ -33,10 +62,8 @@ for f in "$netlist" "$stat"; do
   [ -s "$f" ] || { echo "synth: missing $f"; exit 1; }
 done
 
-echo "synth: timing the netlist at the slow corner"
-libs=$("${flow[@]}" --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES[:=] *//p')
-[ -n "$libs" ] || { echo "synth: no slow-corner libraries from the flow"; exit 1; }
-STA_LIBS="$libs" STA_NETLIST="$netlist" STA_SDC="$PWD/syn/bry_top.sdc" \
-  sta -no_init -exit syn/sta.tcl > "$work/sta.log" 2>&1 || { tail -20 "$work/sta.log"; exit 1; }
+# Setup at the slow corner and hold at the fast one, from the same netlist
+run_sta WC "$netlist" bry_top "" "$work/sta.log"
+run_sta BC "$netlist" bry_top "" "$work/sta_bc.log"
 
-python3 syn/summary.py "$stat" "$work/sta.log"
+python3 syn/summary.py "$stat" "$work/sta.log" "$work/sta_bc.log"
