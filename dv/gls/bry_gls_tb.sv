@@ -86,7 +86,20 @@ module bry_gls_tb;
              cycle - start);
     if (u_a.beats != Reads * (ReadLen + 1)) u_a.error("R beats missing");
 
-    errors = u_a.errors + u_b.errors;
+    // Report the two checks apart
+    if (u_a.unknown + u_b.unknown == 0) begin
+      $display("gls: control outputs known after reset: PASS");
+    end else begin
+      $display("gls: control outputs known after reset: FAIL, %0d port-cycles unknown",
+               u_a.unknown + u_b.unknown);
+    end
+    if (u_a.errors + u_b.errors == 0) begin
+      $display("gls: bring-up and reads: PASS");
+    end else begin
+      $display("gls: bring-up and reads: FAIL with %0d errors", u_a.errors + u_b.errors);
+    end
+
+    errors = u_a.errors + u_b.errors + u_a.unknown + u_b.unknown;
     if (errors == 0) begin
       $display("gls: PASS at cycle %0d", cycle);
     end else begin
