@@ -8,6 +8,7 @@ FLIT_ERR ?= 0
 BYTE_ERR ?= 0
 PROOF    ?=
 DEPTH    ?=
+UNIT     ?=
 JOBS     ?= $(shell nproc)
 
 RTL_F    := rtl/bry.f
@@ -30,7 +31,7 @@ VFLAGS   := --binary --timing --assert -Wno-fatal -x-initial unique -x-assign un
 # the data that make test leaves.
 COV_FLAGS := --coverage-line --coverage-user $(COV_VLT)
 
-.PHONY: all lint elab test coverage model formal mutants synth pnr venv clean
+.PHONY: all lint elab test coverage model formal mutants synth gls pnr venv clean
 
 all: lint elab test
 
@@ -86,8 +87,11 @@ mutants: venv $(TB_BIN)
 synth:
 	bash syn/run.sh synth $(BUILD)/syn
 
+gls:
+	bash dv/gls/run.sh $(BUILD)/gls $(BUILD)/syn/results/asap7/bry_top/bry/1_2_yosys.v
+
 pnr:
-	bash syn/run.sh pnr $(BUILD)/pnr
+	bash syn/run.sh pnr $(BUILD)/pnr $(UNIT)
 
 clean:
 	rm -rf $(BUILD)
