@@ -25,7 +25,9 @@ COV_VLT  := dv/coverage.vlt
 # Lint flags. UNUSEDPARAM: package constants are shared by every unit, and
 # each unit uses only some of them.
 LINT     := verilator --lint-only -Wall -Wno-UNUSEDPARAM rtl/bry_lint.vlt
-VFLAGS   := --binary --timing --assert -Wno-fatal -x-initial unique -x-assign unique \
+# Tasks stay out of line (-fno-inline-funcs) because inlining every test into the one initial
+# block gives a coroutine that the C++ compiler takes many minutes over.
+VFLAGS   := --binary --timing --assert -Wno-fatal -fno-inline-funcs -x-initial unique -x-assign unique \
             --build-jobs $(JOBS) -O2 -CFLAGS -O1 $(if $(DEPTH),-GLinkDepth=$(DEPTH))
 # The regression simulator counts line, branch and cover points, so make coverage only merges
 # the data that make test leaves.
