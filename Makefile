@@ -25,10 +25,10 @@ COV_VLT  := dv/coverage.vlt
 # Lint flags. UNUSEDPARAM: package constants are shared by every unit, and
 # each unit uses only some of them.
 LINT     := verilator --lint-only -Wall -Wno-UNUSEDPARAM rtl/bry_lint.vlt
-# Tasks stay out of line (-fno-inline-funcs) because inlining every test into the one initial
-# block gives a coroutine that the C++ compiler takes many minutes over.
-VFLAGS   := --binary --timing --assert -Wno-fatal -fno-inline-funcs -x-initial unique -x-assign unique \
-            --build-jobs $(JOBS) -O2 -CFLAGS -O1 $(if $(DEPTH),-GLinkDepth=$(DEPTH))
+# The simulator's evaluation code is compiled at -O1 and its set-up code, which holds the
+# coverage tables in one large function, without optimisation, to keep the build short.
+VFLAGS   := --binary --timing --assert -Wno-fatal -x-initial unique -x-assign unique \
+            --build-jobs $(JOBS) -O2 -MAKEFLAGS OPT_FAST=-O1 $(if $(DEPTH),-GLinkDepth=$(DEPTH))
 # The regression simulator counts line, branch and cover points, so make coverage only merges
 # the data that make test leaves.
 COV_FLAGS := --coverage-line --coverage-user $(COV_VLT)

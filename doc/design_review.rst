@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and
 reported only faults they could show. Each fault below is fixed in the
-specification (``interface.rst``) unless the fix column says otherwise. The
+interface specification unless the fix column says otherwise. The
 last column names the test, model or run that covers the case, or says that
 none does yet.
 
@@ -29,7 +29,8 @@ First review
        RANGE reports a missing run and frees nothing. Map entries have a
        valid bit, and a NAK for an unheld sequence is a protocol error.
      - Murphi link model (``make model``), ``reorder_unit`` (two and three
-       consecutive losses). Top-level directed test: not yet written.
+       consecutive losses). ``two_lost``: two consecutive flits are lost, one
+       RANGE NAK names both, and each is delivered within 216 cycles.
    * - DR2
      - A corrupted resend turns into a resend storm. The receiver drops
        flits 128 or more ahead, the repeated go-back NAK restarts a full
@@ -39,8 +40,9 @@ First review
      - A resend is acted on at most once per ``NAK_HOLDOFF`` for one
        ``nak_seq``. A running resend is never restarted by a NAK inside its
        remaining range. Dropped flits are repaired by one RANGE NAK.
-     - Murphi link model. Directed test with a corrupted resend: not yet
-       written.
+     - Murphi link model. ``resend_corrupt``: a lost flit whose first
+       resend is spoiled too is delivered within 216 + ``NAK_HOLDOFF`` + 2
+       cycles, below ``REPLAY_TIMEOUT``.
    * - DR3
      - Four beats of staging with whole-burst messages miss 104 B per cycle
        and deadlock when the far memory interleaves two IDs.
@@ -54,8 +56,9 @@ First review
      - high
      - Inside the block a flit moves as slot-aligned rows, and the
        one-header-per-tag rule applies to those rows.
-     - Pack unit testbench (dense single-slot messages). Assertion on
-       unpacker queue writes.
+     - ``pack_unit`` (dense single-slot messages). The bound checker
+       ``bry_unpack_sva`` in every top-level test, which fails a queue or
+       buffer bank written twice in one cycle.
    * - DR5
      - The manager port held WVALID until AWREADY. A subordinate that waits
        for WVALID before AWREADY deadlocks every later write.
@@ -115,23 +118,26 @@ First review
      - A run of consecutive losses was repaired one flit per round trip.
      - medium
      - A RANGE NAK repairs the whole missing run in one round trip.
-     - Murphi link model, ``reorder_unit`` (range test). Top-level test
-       with three bad flits: not yet written.
+     - Murphi link model, ``reorder_unit`` (range test). ``bad_burst3``:
+       three bad flits in a row, one fewer than ``RETRAIN_THRESH``, start no
+       retrain, are counted, and each lost flit is delivered within 216
+       cycles. ``two_lost``: two consecutive losses repaired by one RANGE
+       NAK.
    * - DR11
      - With 256-beat R credits, ``replay_storm`` cannot reach 97% of the
        error-free rate because the pool runs dry during each hold.
      - medium
      - ``replay_storm`` runs ``rd_stream`` traffic. R and W buffers grow to
        512 beats, credit counters to 10 bits and the flit type to 1 bit.
-     - ``replay_storm``. It fails its target today (90.7% at seed 11) and
-       is listed in the known issues.
+     - ``replay_storm``, see the README results.
    * - DR12
      - The standing backlog lengthens the AXI round trip to about 660
        cycles, so 64 outstanding reads cap 4-beat bursts under errors.
      - medium
      - None. 64 outstanding is a requirement. The figure is measured and
        stated as a limit.
-     - ``replay_storm`` variant with 4-beat reads: not yet written.
+     - ``replay_storm_4beat``: 4-beat reads at the error rates of
+       ``replay_storm``, reported as a stated limit, not a target.
    * - DR13
      - A formal harness of replay, reorder and credits alone cannot prove the
        AXI properties, and production timers make the response bound

@@ -1,20 +1,41 @@
 Verification
 ============
 
-The block is verified by a two-instance SystemVerilog testbench built on
+The block is tested by a two-instance SystemVerilog testbench built on
 task-library bus-functional models, with test cases above them, in the
 pattern of "Functional Verification of an Eight-Channel Multi-Protocol Serial
 Communication Controller" (section 2.1). Expected values come from the
-Python transaction model ``dv/model/bry_model.py``, which is written from
-``interface.rst`` alone, and from ``dv/model/bry_fec.py`` for the FEC and CRC,
-which uses ``zlib.crc32``, ``reedsolo`` and ``galois``. Three units have
-testbenches of their own: ``bry_pack``, ``bry_protect`` and ``bry_reorder``.
+Python transaction model ``dv/model/bry_model.py``, which is written from the
+Berehynia-LL interface specification alone, and from ``dv/model/bry_fec.py``
+for the FEC and CRC, which uses ``zlib.crc32``, ``reedsolo`` and ``galois``.
+Three units have testbenches of their own: ``bry_pack``, ``bry_protect`` and
+``bry_reorder``.
 
 Every test starts from random initial state (Verilator ``-x-initial unique``
 and ``+verilator+rand+reset+2``), runs with assertions on, and fails on a
-cycle watchdog if it hangs. Bound checkers in ``dv/sva`` check every handshake,
-FIFO and invariant of each unit, and ``bry_axi_port_sva`` checks the AXI rules
-at both ports of both instances.
+cycle watchdog if it hangs. The bound checkers listed below run in every
+top-level test.
+
+Running the tests
+-----------------
+
+You run the regression with ``make test``. It runs every line of
+``dv/tests/regress.list``, four tests at a time unless you set
+``REGRESS_JOBS``. A line gives the test, its kind (unit or top), its seed and
+the channel error rates ``FLIT_ERR`` and ``BYTE_ERR``. You run one test with
+``make test TEST=name SEED=n`` and add ``FLIT_ERR`` and ``BYTE_ERR`` for channel
+errors. ``DEPTH=n`` sets the replay and reorder depths of both instances and
+builds a separate simulator for them.
+
+A test passes only on its ``PASS`` line. Its log is
+``build/logs/name_seed.log``, and the files that the model writes for it are
+in ``build/tb/cases/name.seed``.
+The runner prints the ``MEASURE`` lines of each test, which give a figure with
+its target or bound, and the ``STATS`` lines of the statistics monitor.
+
+A line marked ``known`` is a failing test that is listed in the known issues
+of the README. It runs and its result is printed, but its failure does not fail
+``make test``. ``replay_timeout_clean`` is the only such line.
 
 Testbench
 ---------
@@ -42,87 +63,348 @@ Testbench
    * - PHY channel
      - ``dv/tb/bry_phy_channel.sv``
      - One-way delay of 87 cycles, so that the measured ack loop is 191
-       cycles against the modeled 192, training handshake, byte errors,
-       three-byte lane bursts, spoiled and dropped flits, and a flit decoder
-       that measures the ack loop
+       cycles against the modeled 192, training handshake, random byte
+       errors, three-byte lane bursts, spoiled and dropped flits, and a flit
+       decoder that measures the ack loop and records each lost flit until
+       it is delivered again
 
-Tests
------
-
-``make test`` runs every line of ``dv/tests/regress.list``. ``make test
-TEST=name SEED=n`` runs one test.
+The channel model also has hooks that place a loss where a directed
+test needs it, and checks that watch the resends on the wire.
 
 .. list-table::
    :header-rows: 1
 
+   * - Hook or check
+     - Behavior
+   * - ``lose_seq``
+     - Spoils or drops the next transmission of one DATA sequence number
+   * - ``lose_resend``
+     - Spoils or drops the next resends of one sequence number
+   * - ``lose_type``
+     - Spoils or drops the next flits of one type
+   * - ``spoil_run``
+     - Spoils a run of consecutive flits, starting with one DATA sequence
+       number
+   * - ``tail_loss``
+     - Spoils the last DATA flit once eight NULL flits follow it
+   * - ``spoil_ack``
+     - Spoils the flit whose header first acknowledges a given sequence
+       number
+   * - ``check_order``
+     - Fails a resent flit that lies neither in a NAK'd range nor in the
+       range held when a full resend began, a new flit beyond the send
+       window, and a NULL flit whose next sequence is not the next DATA flit
+   * - ``check_skip``
+     - Fails a resend of a flit that was freed after the resend started.
+       A margin of 40 cycles covers the pipelines of the two instances.
+   * - ``check_timeout``
+     - Fails a full resend that begins sooner than ``REPLAY_TIMEOUT`` after
+       the last ack progress, less the same margin
+
+Bound checkers
+--------------
+
+The checkers in ``dv/sva`` are bound into the RTL and into the testbench
+top. The RTL modules contain no assertions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Checks
+   * - ``bry_axi_port_sva``
+     - AXI rules at both ports of both instances: VALID and payload held
+       until READY, quiet ports in reset, B only after the WLAST of a write
+       with its ID
+   * - ``bry_axi_sub_sva`` and ``bry_axi_mgr_sva``
+     - Per-ID order, RLAST on the last beat, responses only for outstanding
+       transactions, W only after its AW, and nothing new from the manager
+       port until the work issued before a clear has completed
+   * - ``bry_axi_sub_order_sva``, ``bry_axi_sub_rtab_sva``,
+       ``bry_axi_sub_wtab_sva``, ``bry_axi_sub_wstage_sva``,
+       ``bry_axi_sub_owed_sva`` and ``bry_axi_mgr_bounds_sva``
+     - Invariants of the outstanding tables, W order and staging, and the
+       bounds of the manager port's internal lists
+   * - ``bry_pack_sva``
+     - One header per tag per row, credits within their pools, pops only
+       of staged entries
+   * - ``bry_replay_sva``
+     - Held entries within the window, map entries within the held span,
+       one access per cycle on the replay SRAM and its write-holding
+       register, and resends only of entries held through the read
+   * - ``bry_protect_sva`` and ``bry_protect_rx_sva``
+     - Row and half order, fixed latency, corrected bytes counted only in
+       good flits, and receive rows spaced so that row 1 never meets the
+       next check
+   * - ``bry_reorder_sva``
+     - Held flits between the release point and the known-sent end, at most
+       one released flit per cycle with consecutive sequence numbers, no
+       bank written twice in a cycle, and a header that never names a
+       released flit as missing
+   * - ``bry_unpack_sva``
+     - The slot stream against a reference parse, every beat and request of
+       a flit written and nothing else, no queue or buffer bank written
+       twice in one cycle, and room for every push
+   * - ``bry_lsm_sva``
+     - Link control, handshake state, start-of-stream marking, APB and
+       counters that move only up unless written
+   * - ``bry_fifo_sva`` and ``bry_skid_sva``
+     - FIFO occupancy bounds, and skid buffer output held until taken
+   * - ``bry_link_order_sva``
+     - Across the two instances, each flit taken by the sending replay unit
+       is released once, in order and with its payload by the receiving
+       reorder unit, in both directions
+   * - ``bry_link_credit_sva``
+     - Across the two instances, the credits in use on each channel never
+       exceed the far buffer's pool and are never fewer than its occupancy
+   * - ``bry_link_stats``
+     - Prints one ``STATS`` line per instance at the end of a run: the
+       longest hold of in-order release, the peak reorder occupancy, flits
+       dropped ahead of the buffer, RANGE and SINGLE NAKs, the peak replay
+       entries in use, full resends, and the NULL flits in RUN split by the
+       reason that stopped a new flit
+
+The cover points are in the files ``bry_*_cov.sv`` of ``bry_axi_sub``,
+``bry_pack``, ``bry_replay``, ``bry_protect`` and ``bry_lsm``, and in the
+cover statements of several checkers.
+
+Tests
+-----
+
+The unit tests run on the unit testbenches. Every other test runs on the
+two-instance testbench.
+
+.. list-table:: Unit, traffic and throughput tests
+   :header-rows: 1
+   :widths: 20 12 68
+
    * - Test
+     - Seeds
      - Checks
    * - ``pack_unit``
+     - 1
      - Every message format, one header per tag and row, credits, W after its
        AW, RESP_WEIGHT, slot rate for saturated R, dense single-slot and mixed
        traffic, clear in mid-traffic
    * - ``protect_unit``
+     - 1
      - Exact encode against the model, correction at every byte position,
        lane bursts, double errors, CRC-only errors, reset in mid-traffic
    * - ``reorder_unit``
+     - 1
      - Gaps, RANGE and SINGLE NAKs, wrap, duplicates, flits beyond the window,
-       tail loss through NULL flits, full rate, clear and reset, at three sizes
+       tail loss through NULL flits, a gap filled with the next flit one
+       cycle behind the release, a flit 200 ahead at depth 256, a dropped
+       range NAK'd while release lags, a backlog drained at a flit per
+       cycle, full rate, clear and reset, at three sizes
    * - ``bring_up``
+     - 1
      - The firmware sequence on both instances
    * - ``regs``
+     - 1
      - Reset values, access types, unmapped addresses, counter clearing, link
        failure counting
    * - ``illegal_burst``
+     - 1
      - Local SLVERR completion of every illegal burst kind, per-ID order
    * - ``wrap_4k``
+     - 1
      - 16-beat WRAP bursts at a 4 KB boundary
    * - ``wstrb_zero_256``
+     - 1
      - A 256-beat write with every strobe zero leaves memory unchanged
    * - ``id_interleave``
+     - 1
      - 48 IDs with R beats interleaved by the far memory
    * - ``rand_traffic``
+     - 1, 2, 5
      - Random bursts of every type, size and length, backpressure on every
-       channel, AWREADY held until WVALID, with and without channel errors
+       channel, AWREADY held until WVALID. Seed 5 runs with ``FLIT_ERR`` 200
+       and ``BYTE_ERR`` 20.
    * - ``rd_stream``
+     - 3
      - Sustained R rate of 16-beat reads, target 104 B per cycle
    * - ``mix_bidir``
+     - 1
      - 50/50 reads and writes both ways, target 96 B per cycle each way
-   * - ``peer_reset``
-     - One instance reset in mid-traffic and left disabled. Every request of
-       the other completes exactly once.
    * - ``replay_storm``
-     - ``rd_stream`` traffic with 1 spoiled flit in 1,000 and 1 corrected
-       byte error in 100, against 97% of the error-free figure
-   * - ``train_en_fall``
-     - ``TRAIN_EN`` cleared with reads and writes outstanding, SLVERR in per-ID
-       order, then a new session
+     - 11
+     - ``rd_stream`` traffic with ``FLIT_ERR`` 1000 and ``BYTE_ERR`` 100 (1
+       spoiled flit in 1,000 and 1 corrected byte error in 100), target 97%
+       of ``rd_stream`` at the same seed without errors, with no
+       transaction lost, duplicated or reordered
+   * - ``replay_storm_4beat``
+     - 11
+     - 4-beat reads at the error rates of ``replay_storm``, compared with the
+       same traffic without errors, with ``check_order`` on. The figure is
+       reported as a stated limit, not a target.
+
+Each loss test below checks its traffic and both memory images against the
+model, and every lost flit must be delivered again. Each also checks that
+``CNT_BAD_FLIT`` and ``ERR_CNT`` equal the flits that the channel spoiled and
+that no retrain is counted, with the wire checks ``check_order`` and
+``check_timeout`` on. The target for one lost flit is the modeled round trip
+of 192 cycles plus 24, which is 216 cycles.
+
+.. list-table:: Loss tests
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Test
+     - Seeds
+     - Checks
+   * - ``lost_flit``
+     - 1
+     - One DATA flit dropped in a stream of 16-beat reads. The delay of its
+       first R beat against a run of the same seed without the loss must
+       stay within 216 cycles.
+   * - ``double_loss``
+     - 1, 2
+     - Two DATA flits dropped within one round trip, 20 flits apart at seed 1
+       and 60 apart at seed 2. Both are delivered again, and the hold and
+       the longest R gap are reported.
+   * - ``two_lost``
+     - 1
+     - Two consecutive lost flits, repaired by one RANGE NAK that names both,
+       each delivered within 216 cycles
+   * - ``bad_burst3``
+     - 1
+     - Three consecutive bad flits, one fewer than ``RETRAIN_THRESH``. The
+       link stays up, no retrain is counted, the three bad flits are counted,
+       and each lost flit is delivered within 216 cycles.
+   * - ``nak_wrap``
+     - 1
+     - A lost flit at sequence 1023 and one at sequence 0 of the next wrap,
+       each delivered within 216 cycles
+   * - ``resend_corrupt``
+     - 1
+     - A lost flit whose first resend is spoiled as well, delivered within
+       216 + ``NAK_HOLDOFF`` + 2 cycles (474 at the reset value), which is
+       below ``REPLAY_TIMEOUT``
+   * - ``ack_corrupt``
+     - 1
+     - The only flit that carries a given ack is spoiled. The next header's
+       ack covers the flit within the shortest ack loop plus one flit period,
+       and nothing is resent.
+   * - ``tail_loss``
+     - 1
+     - The last DATA flit before idle is lost in each direction and is
+       repaired by a NAK through the NULL flits' next sequence, within 216
+       cycles and with no full resend
+   * - ``resend_order``
+     - 1
+     - Flits towards the sender are spoiled until its replay timeout (300
+       cycles) starts a full resend, so that cumulative acks overtake the
+       resend. Every resent sequence must lie in a NAK'd range or in the full
+       resend's range, and the test fails unless an ack overtakes the resend.
+   * - ``resend_skip``
+     - 1
+     - As ``resend_order``, with ``check_skip`` on, so the resend must skip
+       flits acknowledged after it started
+   * - ``replay_timeout_clean``
+     - 1
+     - ``REPLAY_TIMEOUT`` of 200 cycles on a clean link must start no full
+       resend and resend nothing. Marked ``known`` in the regression list.
+
+.. list-table:: Link state, failure and reset tests
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Test
+     - Seeds
+     - Checks
+   * - ``retrain``
+     - 1
+     - Bad flits in a row both ways in mid-traffic. One fewer than
+       ``RETRAIN_THRESH`` starts no training. ``RETRAIN_THRESH`` of them
+       give one retrain per side and at least one full resend per side, and
+       every transaction completes once.
+   * - ``retrain_during_replay``
+     - 1
+     - A run of 32 flits is dropped in one direction, and the sender retrains
+       while its resend of the NAK'd flits runs. Every transaction completes
+       once, and only that side counts a retrain.
+   * - ``one_side_retrain``
+     - 1
+     - Only one instance retrains and realigns on the running stream
    * - ``late_partner``
+     - 1
      - Instances enabled 20,000 cycles apart reach ``LINK_UP`` with no
        counted retrain
-   * - ``one_side_retrain``
-     - Only one instance retrains and realigns on the running stream
+   * - ``train_en_fall``
+     - 1, 2
+     - ``TRAIN_EN`` cleared with reads and writes outstanding, SLVERR in per-ID
+       order, then a new session
    * - ``link_fail``
+     - 1
      - Retrain limit exceeded with traffic outstanding, FAILED held until
        software clears ``TRAIN_EN``, then a new session
+   * - ``link_fail_partial``
+     - 1
+     - Retrain limit exceeded with reads part-delivered and writes
+       part-accepted on both sides. Their remaining beats and responses
+       complete with SLVERR, SLVERR beats carry zero data, new requests get
+       SLVERR at once, then a new session.
+   * - ``peer_reset``
+     - 1
+     - One instance reset in mid-traffic and left disabled. Every request of
+       the other completes once, and the other reaches FAILED.
+   * - ``peer_reset_a``, ``peer_reset_b``
+     - 1
+     - The named instance alone is reset in mid-traffic and enabled again at
+       once. The other side's outstanding work completes with SLVERR, the
+       handshake brings the link back with ``CNT_PEER_RESET`` at 1 and no
+       retrain, and same-ID traffic runs both ways.
+   * - ``peer_reset_a_late``, ``peer_reset_b_late``
+     - 1
+     - As above, with the reset instance enabled again after the other has
+       counted a retrain and before it fails. The other side counts at most
+       ``RETRAIN_LIMIT`` retrains.
+   * - ``peer_reset_a_never``, ``peer_reset_b_never``
+     - 1
+     - The reset instance is never enabled again. The other side's silence
+       timeout starts retrains until the retrain limit is exceeded. It
+       reaches FAILED and completes everything with SLVERR, and new
+       requests get SLVERR until software clears ``TRAIN_EN`` and the link
+       is trained again.
    * - ``held_ready_reset``
+     - 1
      - READY held low on both ports across a peer reset, then same-ID
        traffic in the new session
    * - ``first_cycle``
+     - 1
      - An APB access and AXI requests in the first cycle after each reset
+
+Coverage
+--------
+
+``make test`` builds the simulator with ``--coverage-line`` and
+``--coverage-user``, so every top-level test leaves a ``coverage.dat`` file
+in its case folder. ``make coverage`` (``dv/coverage.sh``) merges the files of
+the top-level tests of the regression list with ``verilator_coverage``. It
+fails if a file is missing or older than the simulator.
+``dv/coverage_report.py`` then counts the lines and branches of the RTL under
+``rtl/`` only, and every cover point. The target fails below 90% line or
+branch coverage, and on any cover point with no hits.
+
+Exclusions go in ``dv/coverage.vlt``, each with its reason on the line above
+it. There are none. The unit testbenches are built without coverage and are
+not counted.
+
+The figures of the last regression and coverage runs, and the known issues,
+are kept in the README.
 
 Cases still to be written
 -------------------------
 
-These cases come from the design review and the protocol models. Each is to
-become a directed test. Until then it is covered only where the table in
-``design_review.rst`` says so.
+These cases come from the design review and from the Counterexamples section
+of Protocol models. Each is to become a directed test. Until then it is
+covered only where the table of Design review says so.
 
 * A reset of one instance while the other has sent DATA 0 in RUN and it is
-  in SYNC (DR18).
-* Two consecutive lost flits, a lost resend, a NAK at sequence wrap, an ack
-  carried only in a corrupted flit, the last DATA flit before idle lost,
-  three consecutive bad flits below ``RETRAIN_THRESH``, retraining during a
-  selective resend, and the lost-flit release delay.
-* The protocol model's pipeline cases: a new flit followed directly by a
-  replay-timeout full resend and by a resend slot, and a gap that fills while
-  a release is still on the output.
+  in SYNC (DR18, and case 1 of the counterexamples).
+* The pipeline cases 5 to 7 of the counterexamples: a new flit followed
+  directly by a replay-timeout full resend that includes it, a new flit
+  followed directly by a resend slot, and a gap that fills while a release
+  is still on the output. ``reorder_unit`` runs the last one at unit level
+  only.

@@ -15,7 +15,7 @@ export PYTHON=${PYTHON:-$build/venv/bin/python3}
 
 # Compile the C++ at -O0 because the build, not the test, takes most of a row's time. The test
 # limit stays above the time the testbench watchdog needs at -O0 (about 10 minutes).
-vflags=(--binary --timing --assert -Wno-fatal -fno-inline-funcs -x-initial unique -x-assign unique
+vflags=(--binary --timing --assert -Wno-fatal -x-initial unique -x-assign unique
   --build-jobs "$build_jobs" -O2 -CFLAGS -O0)
 
 # Pick the rows

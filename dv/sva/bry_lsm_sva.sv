@@ -22,6 +22,7 @@ module bry_lsm_sva
     input logic                             full_resend,
     input lsm_state_e                       state,
     input link_state_e                      hs_state,
+    input logic                             peer_reset_event,
     input logic        [        11:0][31:0] counts
 );
 
@@ -100,10 +101,10 @@ module bry_lsm_sva
 
   always_ff @(posedge clk) begin
     if (!rst_n || !phy_tx_valid) begin
-      stream_q <= 1'b0;
+      stream_q  <= 1'b0;
       sos_age_q <= '0;
     end else begin
-      stream_q <= 1'b1;
+      stream_q  <= 1'b1;
       sos_age_q <= phy_tx_sos ? 1 : sos_age_q + 1'b1;
     end
   end
@@ -154,8 +155,10 @@ module bry_lsm_sva
   c_failed :
   cover property (@(posedge clk) rst_n && state_q != LsmFailed && state == LsmFailed);
 
+  // The clear and the handshake's move to FRESH land in the same cycle, so the cause is taken
+  // from the peer reset event that is registered with the clear
   c_peer_reset :
-  cover property (@(posedge clk) rst_n && hs_state == LinkRun && clear);
+  cover property (@(posedge clk) rst_n && peer_reset_event && clear);
 
   c_full_resend :
   cover property (@(posedge clk) rst_n && full_resend && hs_state == LinkRun);
@@ -163,24 +166,25 @@ module bry_lsm_sva
 endmodule
 
 bind bry_lsm bry_lsm_sva u_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .apb_paddr    (apb_paddr),
-    .apb_psel     (apb_psel),
-    .apb_penable  (apb_penable),
-    .apb_pwrite   (apb_pwrite),
-    .apb_pready   (apb_pready),
-    .apb_pslverr  (apb_pslverr),
-    .phy_train_req(phy_train_req),
-    .phy_tx_valid (phy_tx_valid),
-    .phy_tx_sos   (phy_tx_sos),
-    .rx_valid     (rx_out.valid),
-    .rx_half      (rx_out.half),
-    .clear        (link.clear),
-    .open         (link.open),
-    .data_ok      (link.data_ok),
-    .full_resend  (link.full_resend),
-    .state        (state),
-    .hs_state     (hs_state),
-    .counts       (u_regs.counts)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .apb_paddr       (apb_paddr),
+    .apb_psel        (apb_psel),
+    .apb_penable     (apb_penable),
+    .apb_pwrite      (apb_pwrite),
+    .apb_pready      (apb_pready),
+    .apb_pslverr     (apb_pslverr),
+    .phy_train_req   (phy_train_req),
+    .phy_tx_valid    (phy_tx_valid),
+    .phy_tx_sos      (phy_tx_sos),
+    .rx_valid        (rx_out.valid),
+    .rx_half         (rx_out.half),
+    .clear           (link.clear),
+    .open            (link.open),
+    .data_ok         (link.data_ok),
+    .full_resend     (link.full_resend),
+    .state           (state),
+    .hs_state        (hs_state),
+    .peer_reset_event(peer_reset_event),
+    .counts          (u_regs.counts)
 );

@@ -7,6 +7,7 @@ dv/sva/bry_lsm_sva.sv
 dv/sva/bry_replay_sva.sv
 dv/sva/bry_reorder_sva.sv
 dv/sva/bry_fifo_sva.sv
+dv/sva/bry_fifo_2w_sva.sv
 dv/sva/bry_skid_sva.sv
 dv/sva/bry_axi_sub_owed_sva.sv
 dv/sva/bry_axi_sub_order_sva.sv

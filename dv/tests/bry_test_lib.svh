@@ -2,6 +2,13 @@
 
 // Run settings
 string test_name = "";
+
+// Test groups in initial blocks of their own. The simulator inlines every task that a block
+// calls into one coroutine, and a single block holding every test takes the C++ compiler
+// many minutes.
+logic test_go = 1'b0;
+logic test_done = 1'b0;
+int test_groups_declined = 0;
 string case_dir = "";
 int seed = 1;
 int flit_err = 0;

@@ -445,28 +445,11 @@ initial begin
     "link_fail": test_link_fail();
     "held_ready_reset": test_held_ready_reset();
     "first_cycle": test_first_cycle();
-    "lost_flit": test_lost_flit();
-    "double_loss": test_double_loss();
-    "replay_storm_4beat": test_replay_storm_4beat();
-    "nak_wrap": test_nak_wrap();
-    "resend_corrupt": test_resend_corrupt();
-    "ack_corrupt": test_ack_corrupt();
-    "tail_loss": test_tail_loss();
-    "two_lost": test_two_lost();
-    "bad_burst3": test_bad_burst3();
-    "resend_order": test_resend_order();
-    "resend_skip": test_resend_skip();
-    "replay_timeout_clean": test_replay_timeout_clean();
-    "retrain": test_retrain();
-    "retrain_during_replay": test_retrain_during_replay();
-    "peer_reset_a": test_peer_reset_side("a", "quick");
-    "peer_reset_b": test_peer_reset_side("b", "quick");
-    "peer_reset_a_late": test_peer_reset_side("a", "late");
-    "peer_reset_b_late": test_peer_reset_side("b", "late");
-    "peer_reset_a_never": test_peer_reset_side("a", "never");
-    "peer_reset_b_never": test_peer_reset_side("b", "never");
-    "link_fail_partial": test_link_fail_partial();
-    default: fail_test({"unknown test ", test_name});
+    default: begin
+      test_go = 1'b1;
+      wait (test_done || (test_groups_declined == 2));
+      if (!test_done) fail_test({"unknown test ", test_name});
+    end
   endcase
   finish_test();
 end

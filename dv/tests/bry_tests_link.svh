@@ -1664,3 +1664,24 @@ task automatic test_link_fail_partial();
   wait_traffic(200000);
   check_session();
 endtask
+
+// Run this group's tests
+initial begin
+  logic ran;
+  wait (test_go);
+  ran = 1'b1;
+  case (test_name)
+    "retrain": test_retrain();
+    "retrain_during_replay": test_retrain_during_replay();
+    "peer_reset_a": test_peer_reset_side("a", "quick");
+    "peer_reset_b": test_peer_reset_side("b", "quick");
+    "peer_reset_a_late": test_peer_reset_side("a", "late");
+    "peer_reset_b_late": test_peer_reset_side("b", "late");
+    "peer_reset_a_never": test_peer_reset_side("a", "never");
+    "peer_reset_b_never": test_peer_reset_side("b", "never");
+    "link_fail_partial": test_link_fail_partial();
+    default: ran = 1'b0;
+  endcase
+  if (ran) test_done = 1'b1;
+  else test_groups_declined++;
+end

@@ -481,3 +481,27 @@ task automatic test_replay_timeout_clean();
   if (loss_cnt_b["CNT_FULL_RESEND"] != 0 || u_ba.resends != 0)
     fail_test("B resent on a clean link");
 endtask
+
+// Run this group's tests
+initial begin
+  logic ran;
+  wait (test_go);
+  ran = 1'b1;
+  case (test_name)
+    "lost_flit": test_lost_flit();
+    "double_loss": test_double_loss();
+    "replay_storm_4beat": test_replay_storm_4beat();
+    "nak_wrap": test_nak_wrap();
+    "resend_corrupt": test_resend_corrupt();
+    "ack_corrupt": test_ack_corrupt();
+    "tail_loss": test_tail_loss();
+    "two_lost": test_two_lost();
+    "bad_burst3": test_bad_burst3();
+    "resend_order": test_resend_order();
+    "resend_skip": test_resend_skip();
+    "replay_timeout_clean": test_replay_timeout_clean();
+    default: ran = 1'b0;
+  endcase
+  if (ran) test_done = 1'b1;
+  else test_groups_declined++;
+end
