@@ -22,6 +22,14 @@ The data, address and ID widths are fixed. The parameters below exist so that
 the formal harness can build the link layer at small sizes. Both instances of
 a link must use the same values.
 
+The replay and reorder depths default to 256 flits, twice what one round trip
+needs. With 128 flits for both, two losses within a round trip run the sender
+out of replay entries, and ``replay_storm`` fell below its 97% target at one
+of three seeds (96.2% at seed 11, ``make test TEST=replay_storm SEED=11
+FLIT_ERR=1000 BYTE_ERR=100 DEPTH=128``). At 256 the send window,
+min(2 x ``ReplayDepth``, 2^(SeqW-2)), is 256 and equals the reorder depth.
+Lower depths remain legal. The figures are in the README.
+
 ==================  =======  =============================================================
 Parameter           Default  Meaning
 ==================  =======  =============================================================

@@ -103,7 +103,7 @@ row says otherwise, the replay and reorder depths are the default 256.
 | R plus W data, 50/50 mix, each direction | at least 96 B/cycle | 114.59 B/cycle each way | `make test TEST=mix_bidir SEED=1` |
 | `replay_storm`, share of the error-free figure | at least 97%, 0 lost, duplicated or reordered | 100.4% (116.87 B/cycle), 0, 0, 0 | `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100` |
 | `replay_storm`, further seeds | at least 97% | 99.9% at seed 12, 99.9% at seed 13, 0 lost, duplicated or reordered | `make test TEST=replay_storm SEED=12 FLIT_ERR=1000 BYTE_ERR=100`, `SEED=13` |
-| `replay_storm` at depths of 128 | at least 97% | D128_FIGURES | `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100 DEPTH=128`, seeds 12 and 13 |
+| `replay_storm` at depths of 128 | at least 97% | 96.2% at seed 11 (a miss), 98.2% at seed 12, 99.0% at seed 13, 0 lost, duplicated or reordered | `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100 DEPTH=128`, seeds 12 and 13 |
 | `replay_storm` with 4-beat reads | stated limit, no target | 93.4% (108.66 against 116.36 B/cycle) | `make test TEST=replay_storm_4beat SEED=11 FLIT_ERR=1000 BYTE_ERR=100` |
 | In-order release delay of one lost flit | at most 192 + 24 = 216 cycles | 210 cycles at the R port (208 on the wire) | `make test TEST=lost_flit SEED=1` |
 | Two losses 20 and 60 flits apart | nothing lost, duplicated or reordered | pass, release held 414 cycles, longest R gap 211 cycles | `make test TEST=double_loss SEED=1`, `SEED=2` |
@@ -118,7 +118,7 @@ row says otherwise, the replay and reorder depths are the default 256.
 | Hold at the fast corner (BC), before buffering | checked | SYNTH_HOLD | `make synth` |
 | Cells and area after synthesis | none stated | SYNTH_CELLS | `make synth` |
 | Macros | every array over 4,096 bits | SYNTH_MACROS | `make synth` |
-| Handshake proofs of `bry_axi_sub`, `bry_axi_mgr` | pass | FORMAL_HANDSHAKE | `make formal PROOF=axi_sub_handshake`, `make formal PROOF=axi_mgr_handshake` |
+| Handshake proofs of `bry_axi_sub`, `bry_axi_mgr` | pass | pass: handshake and ordering properties unbounded (abc pdr, 150 s and 84 s), RLAST bounded at depth 13 (470 s) and WLAST at depth 20 (895 s on a loaded machine) | `make formal PROOF=axi_sub_handshake`, `make formal PROOF=axi_mgr_handshake` |
 | `seq_order` proof | exactly-once, in-order delivery, unbounded or two wraps deep | SEQ_ORDER | `make formal PROOF=seq_order` |
 | Gate-level bring-up and reads | pass | pass: both instances reach `LINK_UP`, 64 of 64 R beats match (netlist of the RTL before the whole-flit receive path) | `make synth`, then `make gls` |
 | Layout of `bry_lsm` at 320 MHz | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, setup WNS +1,133.5 ps at WC, hold +2.2 ps at BC, hold -3.9 ps at WC | `make pnr UNIT=bry_lsm` |
