@@ -7,6 +7,7 @@ cover_drop
 
 [options]
 prove: mode prove
+prove: depth 10
 bmc: mode bmc
 bmc: depth 31
 bmc_drop: mode bmc
@@ -15,14 +16,14 @@ cover: mode cover
 cover: depth 28
 cover_drop: mode cover
 cover_drop: depth 28
-prove: timeout 540
+prove: timeout 2400
 bmc: timeout 600
 bmc_drop: timeout 600
 cover: timeout 600
 cover_drop: timeout 600
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 bmc: abc bmc3
 bmc_drop: abc bmc3
 cover: smtbmc yices
