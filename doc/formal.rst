@@ -63,12 +63,15 @@ Proof                  Shows                                                    
                        burst.
                        WLAST is exactly on beat ``len+1``.                      ``wlast``: smtbmc             378 s     pass
                                                                                 bitwuzla, depth 20
-``seq_order``          Every DATA flit that ``bry_replay`` takes is released    ``prove``: abc pdr,           543 s     time-
-                       by the far ``bry_reorder`` exactly once, in order and    unbounded, reorder depth 4              out
-                       with its own payload.
-                       The same to a bounded depth.                             ``bmc``: abc bmc3, depth 31,  235 s     pass
+``seq_order``          Every DATA flit that ``bry_replay`` takes is released    ``prove``: smtbmc yices,      1,640 s   pass
+                       by the far ``bry_reorder`` exactly once, in order and    k-induction depth 10,
+                       with its own payload, and the helper invariants hold.    unbounded, reorder depth 4
+                                                                                ``prove_drop``: smtbmc        490 s     pass
+                                                                                yices, k-induction depth 10,
+                                                                                unbounded, reorder depth 2
+                       The same to a bounded depth.                             ``bmc``: abc bmc3, depth 31,  486 s     pass
                                                                                 reorder depth 4
-                                                                                ``bmc_drop``: abc bmc3,       175 s     pass
+                                                                                ``bmc_drop``: abc bmc3,       438 s     pass
                                                                                 depth 31, reorder depth 2
 ``credit_bound``       For every channel the sender's credits in use never      ``check``: abc bmc3,          none      no result
                        exceed the far pool, and the far receive buffer never    depth 40
@@ -142,7 +145,7 @@ Task            Reorder depth  Cover                                            
                                (``c_drop_delivered``)
 ==============  =============  ==================================================  ======
 
-Both cover tasks run to depth 28 with smtbmc yices and took 10 s and 14 s.
+Both cover tasks run to depth 28 with smtbmc yices and took 10 s and 15 s.
 
 What the sequencing harness cuts, and why:
 
@@ -159,25 +162,84 @@ What the sequencing harness cuts, and why:
   through the RAM word and the output register, and the bound checker
   compares every slot at product size.
 
-The unbounded task has not closed. abc pdr ran the full 540 s without a result,
-reaching frame 17 at most. Earlier forms of the harness did no better: with
-data in both directions, a free ``full_resend`` and every payload bit watched
-(frame 16 when stopped after about 5 minutes), in the present one-way form for
-10 minutes (frame 16), and with the data check left out (frame 18 when stopped
-after about 4 minutes). k-induction would need helper invariants that relate
-the replay map, the free list, the reorder valid bits and the RAM contents to
-the tags, and none are written.
+Unbounded proof
+~~~~~~~~~~~~~~~
 
-The bounded tasks reach depth 31, that is 31 cycles after reset. They took
-235 s and 175 s at a load average near 9, and 523 s and 372 s at a load
-average near 20, so a busy machine can bring them close to their 600 s limit. Solver time roughly doubles per step from step 26.
-With a window of 4 flits and the harness round trip, the sender moves roughly
-one flit every three cycles (an estimate from the pipeline stages, not a
-measurement), so depth 31 covers about 10 flits and a loss with its resend
-(the loss cover is reached at step 17), but not a wrap of the 16 sequence
-numbers. Two full wraps with a loss in each would need a depth of about 140.
-``seq_order`` therefore does not meet its aim, and ``run.sh`` reports it as a
-failure because the unbounded task times out.
+The ``prove`` and ``prove_drop`` tasks prove the checker's assertions at
+reorder depth 4 and 2 by k-induction over 10 cycles (smtbmc with yices), so
+``prove_drop`` covers the drop path without a bound. The induction closes only with
+helper invariants that tie the state of the sending ``bry_replay`` to that of
+the receiving ``bry_reorder`` and the checker. They are single-expression
+assertions in ``bry_seq_fv`` over the units' registers, which the harness reads
+by hierarchical reference. Every one of them is asserted, none is assumed, so
+the same run proves them together with the delivery properties. The task uses
+the harness and the cuts described above and constrains no further input.
+
+In the table, N is the sender's ``next_seq``, B its ``base``, C its ``cum`` and
+R the receiver's release point (``rel_q``). A flit counts as received when it
+lies up to 8 (the window plus ``ReorderDepth``) behind R, or is held in the
+reorder buffer.
+
+=======================  ==============================================================
+Assertion                States
+=======================  ==============================================================
+``a_inv_window``         C lies between B and N, and N is at most 4 (the window)
+                         ahead of B.
+``a_inv_rel_behind``     R lies at most ``ReorderDepth`` flits further behind N than C
+                         does.
+``a_inv_cum_received``   Every flit from B up to C has been received.
+``a_inv_map``            The map's valid bits lie within B to N, and a flit in that
+                         range whose bit is clear has been received.
+``a_inv_entries``        The free list's write pointer is its read pointer plus its
+                         count, and every replay entry is exactly one of never used,
+                         free or mapped.
+``a_inv_replay_data``    The two marks stored for each mapped flit match the tag of its
+                         sequence number. Row 1 can instead be in the write-holding
+                         register or be written in this cycle.
+``a_inv_sack``           A running SACK walk covers only received flits of the window,
+                         its end lies before N, and the distance from its position to N
+                         plus that from B to N is at most 8.
+``a_inv_hold``           While the write-holding register is full, no new flit is
+                         taken.
+``a_inv_source``         N equals the source's count, and the source offers row 1
+                         exactly in the row 1 cycle of a new flit.
+``a_inv_reorder``        Every held flit lies below N, and both banks hold its marks
+                         and bank 1 its sequence number.
+``a_inv_released``       R equals the checker's release count plus the flits in the
+                         output pipeline, and the 5-bit count of flits in flight agrees.
+``a_inv_quiet``          The quiet direction holds no flit and sends only NULL flits.
+=======================  ==============================================================
+
+The SACK bound holds because the SACK walk waits only while the cumulative walk
+runs, and one of the two moves in every cycle, while N moves at most once in two
+cycles. An ack reaches C through the receiver's four header stages, the far
+channel register and the peer header register, so the induction must span that
+path. At depth 7 smtbmc returns a counterexample in which a stale release point
+in header stage 3 turns into an ack for a flit that was never received.
+
+``prove`` took 1,640 s in ``make formal PROOF=seq_order`` next to the bounded
+tasks, at a load average between 10 and 17, and 1,529 s in a separate sby run
+of the same script. That exceeds the ten minutes given to one proof task, so
+its ``timeout`` is 2,400 s. ``prove_drop`` took 490 s, run with sby on its own
+after the other tasks had started. Assertions on the ack and NAK fields at each stage of that path would
+let a shorter induction close. A version with them and a replay timer
+invariant, at depth 6, was stopped undecided after about 10 minutes, so they
+are not part of the harness.
+
+Earlier, abc pdr ran 540 s without a result on the same properties, reaching
+frame 17 at most, and did no better in three other forms of the harness.
+
+Bounded tasks
+~~~~~~~~~~~~~
+
+The bounded tasks reach depth 31, that is 31 cycles after reset, and check the
+helper invariants as well. ``bmc_drop`` runs at reorder depth 2. With a window of
+4 flits and the harness round trip, the sender moves roughly one flit every
+three cycles (an estimate from the pipeline stages, not a measurement), so
+depth 31 covers about 10 flits and a loss with its resend, but not a wrap of
+the 16 sequence numbers. Solver time roughly doubles per step from step 26.
+In ``make formal PROOF=seq_order`` at a load average between 10 and 17 they
+took 486 s and 438 s, close to their 600 s limit.
 
 Link harness
 ------------
@@ -270,6 +332,5 @@ Not proved
 
 - Nothing crosses ``bry_protect`` or ``bry_lsm``. Training, retraining, link
   failure and the clear are outside the sequencing and link harnesses.
-- ``seq_order`` is bounded at depth 31, short of a sequence wrap.
 - The unit proofs of RLAST and WLAST are bounded.
 - Liveness is proved only as the bounded response bound on a clean channel.

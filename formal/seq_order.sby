@@ -1,5 +1,6 @@
 [tasks]
 prove
+prove_drop
 bmc
 bmc_drop
 cover
@@ -8,6 +9,8 @@ cover_drop
 [options]
 prove: mode prove
 prove: depth 10
+prove_drop: mode prove
+prove_drop: depth 10
 bmc: mode bmc
 bmc: depth 31
 bmc_drop: mode bmc
@@ -17,6 +20,7 @@ cover: depth 28
 cover_drop: mode cover
 cover_drop: depth 28
 prove: timeout 2400
+prove_drop: timeout 1200
 bmc: timeout 600
 bmc_drop: timeout 600
 cover: timeout 600
@@ -24,6 +28,7 @@ cover_drop: timeout 600
 
 [engines]
 prove: smtbmc yices
+prove_drop: smtbmc yices
 bmc: abc bmc3
 bmc_drop: abc bmc3
 cover: smtbmc yices
@@ -33,6 +38,7 @@ cover_drop: smtbmc yices
 prove: read_slang -D SYNTHESIS --top bry_seq_fv -G ReorderDepth=4 \
 bmc: read_slang -D SYNTHESIS --top bry_seq_fv -G ReorderDepth=4 \
 cover: read_slang -D SYNTHESIS --top bry_seq_fv -G ReorderDepth=4 \
+prove_drop: read_slang -D SYNTHESIS --top bry_seq_fv -G ReorderDepth=2 \
 bmc_drop: read_slang -D SYNTHESIS --top bry_seq_fv -G ReorderDepth=2 \
 cover_drop: read_slang -D SYNTHESIS --top bry_seq_fv -G ReorderDepth=2 \
   bry_pkg.sv bry_link_if.sv bry_event_if.sv bry_credit_if.sv bry_peer_if.sv bry_rxstate_if.sv \
@@ -44,6 +50,7 @@ memory_map
 opt -full
 opt_clean -purge
 prove: chformal -cover -remove
+prove_drop: chformal -cover -remove
 bmc: chformal -cover -remove
 bmc_drop: chformal -cover -remove
 cover: chformal -assert -remove
