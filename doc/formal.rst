@@ -221,8 +221,10 @@ in header stage 3 turns into an ack for a flit that was never received.
 tasks, at a load average between 10 and 17, and 1,529 s in a separate sby run
 of the same script. That exceeds the ten minutes given to one proof task, so
 its ``timeout`` is 2,400 s. ``prove_drop`` took 490 s, run with sby on its own
-after the other tasks had started. Assertions on the ack and NAK fields at each stage of that path would
-let a shorter induction close. A version with them and a replay timer
+after the other tasks had started.
+
+Assertions on the ack and NAK fields at each stage of the ack path would let a
+shorter induction close. A version with them and a replay timer
 invariant, at depth 6, was stopped undecided after about 10 minutes, so they
 are not part of the harness.
 
