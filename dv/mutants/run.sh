@@ -9,12 +9,13 @@ known=dv/mutants/known.list
 jobs=${MUTANT_JOBS:-4}
 build_jobs=${MUTANT_BUILD_JOBS:-2}
 build_limit=${MUTANT_BUILD_LIMIT:-1800}
-test_limit=${MUTANT_TEST_LIMIT:-1800}
+test_limit=${MUTANT_TEST_LIMIT:-2700}
 export PYTHON=${PYTHON:-$build/venv/bin/python3}
 [ -x "$PYTHON" ] || PYTHON=python3
 
 # Compile the C++ at -O0 because the build, not the test, takes most of a row's time. The test
-# limit stays above the time the testbench watchdog needs at -O0 (about 10 minutes).
+# limit stays above the time the testbench watchdog needs at -O0, about 25 minutes for the rows that hang
+# while other rows build beside them.
 vflags=(--binary --timing --assert -Wno-fatal -x-initial unique -x-assign unique
   --build-jobs "$build_jobs" -O2 -CFLAGS -O0)
 

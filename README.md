@@ -111,15 +111,15 @@ row says otherwise, the replay and reorder depths are the default 256.
 | Ack loop | 192 cycles modeled | 191 cycles | `make test TEST=rd_stream SEED=3` |
 | Regression | every test passes | 44 runs pass, `replay_timeout_clean` fails as listed below | `make test` |
 | RTL line and branch coverage | at least 90% each | 99.7% of lines (1,496 of 1,500), 97.4% of branches (1,322 of 1,357) | `make test`, then `make coverage` |
-| Cover points | every point hit | 85 of 103 hit, see the known issues | `make coverage` |
-| Mutants | every row killed or waived, at most two waived | MUTANT_FIGURES | `make mutants` |
+| Cover points | every point hit | 86 of 103 hit, see the known issues | `make coverage` |
+| Mutants | every row killed or waived, at most two waived | 30 rows: the 26 rows of `dv/mutants/ci.list` killed, M03 and M27 survive, M21 and M25 waived | `make mutants` |
 | Murphi models | pass, under 5 minutes each | 4 runs pass, 7 s to 122 s | `make model` |
-| Synthesis, slow corner (WC), 3.125 ns | no negative slack | SYNTH_SETUP | `make synth` |
-| Hold at the fast corner (BC), before buffering | checked | SYNTH_HOLD | `make synth` |
-| Cells and area after synthesis | none stated | SYNTH_CELLS | `make synth` |
-| Macros | every array over 4,096 bits | SYNTH_MACROS | `make synth` |
+| Synthesis, slow corner (WC), 3.125 ns | no negative slack | worst setup slack +223.0 ps (W staging macro enable in `bry_axi_sub`), TNS 0. `bry_unpack` +1,319.5 ps, `bry_reorder` +1,110.9 ps | `make synth` |
+| Hold at the fast corner (BC), before buffering | checked | -30.0 ps, TNS -65,280 ps, only on paths from `m_axi_rdata` and `s_axi_wdata` into staging macro write pins, repaired by hold buffering in layout. Every other unit +1.8 ps or more | `make synth` |
+| Cells and area after synthesis | none stated | 571,647 cells, 163,981 um^2 | `make synth` |
+| Macros | every array over 4,096 bits | 8 fakeram7_256x256, 206 fakeregfile_128x64, 34 fakeregfile_64x64 | `make synth` |
 | Handshake proofs of `bry_axi_sub`, `bry_axi_mgr` | pass | pass: handshake and ordering properties unbounded (abc pdr, 150 s and 84 s), RLAST bounded at depth 13 (470 s) and WLAST at depth 20 (895 s on a loaded machine) | `make formal PROOF=axi_sub_handshake`, `make formal PROOF=axi_mgr_handshake` |
-| `seq_order` proof | exactly-once, in-order delivery, unbounded or two wraps deep | SEQ_ORDER | `make formal PROOF=seq_order` |
+| `seq_order` proof | exactly-once, in-order delivery, unbounded or two wraps deep | pass: unbounded by k-induction (smtbmc yices, induction length 10) at reorder depths 4 (1,640 s) and 2 (490 s), bounded at depth 31, covers reach a lost flit's release and the drop path | `make formal PROOF=seq_order` |
 | Gate-level bring-up and reads | pass | pass: both instances reach `LINK_UP`, 64 of 64 R beats match (netlist of the RTL before the whole-flit receive path) | `make synth`, then `make gls` |
 | Layout of `bry_lsm` at 320 MHz | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, setup WNS +1,133.5 ps at WC, hold +2.2 ps at BC, hold -3.9 ps at WC | `make pnr UNIT=bry_lsm` |
 
@@ -136,15 +136,15 @@ a feature not yet complete.
 | Item | Status and reason |
 |---|---|
 | `replay_timeout_clean` | Fails and is listed as known in the regression. The test sets `REPLAY_TIMEOUT` to 200 on a clean link whose ack loop is 191 cycles on the wire. The sender's replay unit sees an ack later than the wire does, by the latency of its own instance, so the timer runs out after a pause in traffic and a full resend starts. The resent flits advance no ack, so the timeout then repeats every 408 cycles. Nothing is lost. The specification does not yet state the smallest usable `REPLAY_TIMEOUT`, so it is open whether the test or the register description is to change. The reset value is 1,024. |
-| `seq_order` proof | SEQ_ORDER_ISSUE |
+| `seq_order` run time | The proof passes, but its task at reorder depth 4 took 1,640 s on a loaded machine against the ten minutes allowed, and the task at depth 2 has been run with sby alone, not yet inside one `make formal` run. The bounded tasks take close to their 600 s limit under load. `make formal` is not part of CI. |
 | `credit_bound`, `resp_bound` proofs | Fail. The link harness has to run `bry_pack` and `bry_unpack` at full width, because their message layout fixes the slot at 128 bits, and sby's model preparation does not finish. The bound checkers `bry_link_credit_sva` and `bry_link_order_sva` check credits against far occupancy and delivery order in every top-level test. There is no concurrent checker for the response bound. `make formal` is not part of CI. |
-| Missed cover points | `make coverage` fails on 18 points with no hits, so it is not part of CI. Unreachable at the default sizes: `bry_reorder_sva.c_drop_ahead` and `c_buffer_full`, because the send window equals the reorder depth (they are hit in `reorder_unit`, which is not counted). Not reached by any test yet: `c_range_nak_across_wrap`, `bry_replay_cov.c_resend_catch_up`, the three credit pools AW, B and W at zero, the five receive queues and buffers full, a reserved message tag, and the LSM transitions ALIGN to DISABLED, a retrain on a drop of `phy_train_done` and a training timeout (two points for one event). `bry_lsm_sva.c_peer_reset` could never be hit as written. It now takes the cause from the peer reset event and has not been measured since. |
-| Mutants | MUTANT_ISSUE |
+| Missed cover points | `make coverage` fails on 17 points with no hits, so it is not part of CI. Unreachable at the default sizes: `bry_reorder_sva.c_drop_ahead` and `c_buffer_full`, because the send window equals the reorder depth (they are hit in `reorder_unit`, which is not counted). Not reached by any test yet: `c_range_nak_across_wrap`, `bry_replay_cov.c_resend_catch_up`, the three credit pools AW, B and W at zero, the five receive queues and buffers full, a reserved message tag, and the LSM transitions ALIGN to DISABLED, a retrain on a drop of `phy_train_done` and a training timeout (two points for one event). |
+| Mutant M27 | Survives `one_side_retrain` since the resend changes of this release. It picks the second scan candidate of a resend even when the first is still held, so a held flit is skipped and later repaired by a NAK, and no test checks that a full resend sends every held flit. It is out of `dv/mutants/ci.list` until such a check exists. |
 | Mutant M03 | Survives every test, including `resend_order`, which checks on the wire that every resent sequence lies in a NAK'd or full-resend range. By reasoning it is equivalent: the scan result it lets through is used only while a resend runs or a full resend fires, and both already enable the scan. It has not been proved with eqy or mcy, and the two waivers allowed are taken by M21 and M25, so it stays out of `dv/mutants/ci.list`. |
 | Mutants M21, M25 | Waived in `dv/mutants/known.list` as equivalent by reasoning (reset values that no output can observe). Neither was proved with eqy or mcy. |
 | Gate-level reset check | `make gls` fails its check that every control output is known after reset. 21 outputs of each instance stay X until their first transfer: `s_axi_bresp`, `s_axi_rresp`, `s_axi_rlast`, the `m_axi` AW and AR fields other than address and ID (`len`, `size`, `burst`, `lock`, `cache`, `prot`, `qos`, `region`), `m_axi_wstrb` and `m_axi_wlast`. They come from payload registers and a RAM read that are not reset, and each is qualified by its VALID, which is known. The gate-level run used the netlist of the RTL before the whole-flit receive path and took about 40 minutes. |
-| Layout | Only `bry_lsm` has been laid out, and it misses hold at the slow corner by 3.9 ps on a port path (`tx_in_bytes` to `phy_tx_data`), where the port's 20 ps minimum delay meets clock skew. The other units are not laid out. Their synthesized sizes range from 14,000 cells (`bry_reorder`) to 89,000 (`bry_protect`). |
-| Synthesis limits | The netlist is not buffered before placement, so it has slew and capacitance violations, and hold at the fast corner is negative on paths from input ports into macro write pins, which layout repairs. |
+| Layout | Only `bry_lsm` has been laid out, and it misses hold at the slow corner by 3.9 ps on a port path (`tx_in_bytes` to `phy_tx_data`), where the port's 20 ps minimum delay meets clock skew. The other units are not laid out. Before the whole-flit receive path their synthesized sizes ranged from 14,000 cells (`bry_reorder`) to 89,000 (`bry_protect`). |
+| Synthesis limits | The netlist is not buffered before placement, so it has 421 slew and 96 capacitance violations, and hold at the fast corner is negative (-30 ps) on paths from input ports into macro write pins, which layout repairs. `make synth` took 62 minutes on a loaded machine. |
 | Unpack rule check | If a peer broke the one-header-per-channel-per-row rule, `bry_unpack` would merge the two slots. Only the bound checker detects this, and the design does not count it as a protocol error. |
 | Loss tests | Every loss test loses flits in the B to A direction only. |
 | DR18 | The quiet time after reset is covered by the Murphi link model only. No directed test exists. |

@@ -55,7 +55,7 @@ test once, and the script stops if any of them fails. Up to four rows run at a t
 | killed | the test fails, an assertion fires or the testbench watchdog ends it | yes |
 | survived | the test passes | no |
 | no build | the copy does not compile | no |
-| timeout | the build or the test ran past 30 minutes of wall-clock time | no |
+| timeout | the build ran past 30 minutes, or the test past 45 minutes, of wall-clock time | no |
 | line gone | the line no longer holds the old text | no |
 | no test | the row names no test yet | no |
 
