@@ -29,7 +29,7 @@ module bry_replay #(
 
   localparam int unsigned HdrSeqW = bry_pkg::SeqW;
   localparam int unsigned RowW = bry_pkg::SlotsPerRow * SlotW;
-  localparam int unsigned RowSeqLsb = 7 * SlotW;
+  localparam int unsigned RowSeqLsb = (bry_pkg::SlotsPerFlit - bry_pkg::SlotsPerRow) * SlotW;
   localparam int unsigned SpaceWindow = 1 << (SeqW - 2);
   localparam int unsigned Window = (2 * ReplayDepth < SpaceWindow) ? 2 * ReplayDepth : SpaceWindow;
   localparam int unsigned MapW = $clog2(Window);
