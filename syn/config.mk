@@ -41,5 +41,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+# Repair hold with a margin: the flow's estimate after routing differs from
+# the extracted parasitics, and bry_lsm closed hold at BC but missed it by
+# 3.9 ps at WC on a port path with no margin
+export HOLD_SLACK_MARGIN = 10
+
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
