@@ -688,6 +688,10 @@ module bry_tb_top #(
   `include "bry_test_lib.svh"
   `include "bry_tests_link.svh"
   `include "bry_tests_loss.svh"
+  `include "bry_tests_cov.svh"
+  `include "bry_tests_rxcov.svh"
+  `include "bry_tests_resend.svh"
+  `include "bry_tests_proto.svh"
   `include "bry_tests.svh"
 
 endmodule

@@ -8,6 +8,7 @@ string test_name = "";
 // many minutes.
 logic test_go = 1'b0;
 logic test_done = 1'b0;
+int test_groups = 0;
 int test_groups_declined = 0;
 string case_dir = "";
 int seed = 1;

@@ -447,7 +447,7 @@ initial begin
     "first_cycle": test_first_cycle();
     default: begin
       test_go = 1'b1;
-      wait (test_done || (test_groups_declined == 2));
+      wait (test_done || (test_groups_declined == test_groups));
       if (!test_done) fail_test({"unknown test ", test_name});
     end
   endcase

@@ -1668,6 +1668,7 @@ endtask
 // Run this group's tests
 initial begin
   logic ran;
+  test_groups++;
   wait (test_go);
   ran = 1'b1;
   case (test_name)
