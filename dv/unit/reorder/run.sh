@@ -28,32 +28,60 @@ mkdir -p "$build/logs"
 # run takes seconds and an optimized build of the 1,024-bit rows takes minutes.
 # The 256-deep build sends within the product's window of 256 flits.
 sizes=("full 10 128 0" "deep 10 256 256" "seq4 4 4 0" "seq5 5 4 0" "seq4d2 4 2 0")
+jobs=${UNIT_JOBS:-4}
+
+# Build the sizes side by side
+build_one() {
+  local name=$1 seq_w=$2 depth=$3 window=$4
+  verilator --binary --timing --assert -Wno-fatal -x-initial unique -x-assign unique \
+    --build-jobs 1 -CFLAGS -O0 --top-module bry_reorder_tb \
+    -GSeqW="$seq_w" -GReorderDepth="$depth" -GSendWindow="$window" \
+    -Mdir "$build/$name" -o Vbry_reorder_tb \
+    "${sources[@]}" > "$build/$name.build.log" 2>&1
+}
+
+pids=()
 for size in "${sizes[@]}"; do
   read -r name seq_w depth window <<< "$size"
   echo "building $name: SeqW $seq_w, ReorderDepth $depth"
-  verilator --binary --timing --assert -Wno-fatal -x-initial unique -x-assign unique \
-    --build-jobs "${BUILD_JOBS:-3}" -CFLAGS -O0 --top-module bry_reorder_tb \
-    -GSeqW="$seq_w" -GReorderDepth="$depth" -GSendWindow="$window" \
-    -Mdir "$build/$name" -o Vbry_reorder_tb \
-    "${sources[@]}" > "$build/$name.build.log" 2>&1 \
-    || { tail -30 "$build/$name.build.log"; fail "build of $name failed"; }
+  build_one "$name" "$seq_w" "$depth" "$window" &
+  pids+=("$!")
+done
+for index in "${!sizes[@]}"; do
+  read -r name _ <<< "${sizes[$index]}"
+  wait "${pids[$index]}" || { tail -30 "$build/$name.build.log"; fail "build of $name failed"; }
 done
 
 passed=0
 failed=0
 failures=()
+runs=()
 
+# Queue one run
 run() {
+  runs+=("$*")
+}
+
+# Run one queued entry into its log and keep its exit status
+run_one() {
   local size=$1 test=$2 seed=$3
   shift 3
   local log="$build/logs/${size}_${test}_${seed}.log"
-  echo "running $test seed $seed at size $size"
   timeout 900 "$build/$size/Vbry_reorder_tb" +verilator+seed+"$seed" +verilator+rand+reset+2 \
     +test="$test" +seed="$seed" "$@" > "$log" 2>&1
-  local status=$?
+  echo "$?" > "$log.status"
+}
+
+# Print one finished entry and count it
+report() {
+  local size=$1 test=$2 seed=$3
+  local log="$build/logs/${size}_${test}_${seed}.log"
+  local status
+  status=$(cat "$log.status" 2> /dev/null || echo missing)
+  echo "running $test seed $seed at size $size"
   grep -E "^(ERROR|state:|rate:|random: done|checked:|model:|clear:|reset:|%Error)" "$log" \
     | head -n 40 | sed 's/^/  /'
-  if [ "$status" -eq 0 ] && grep -q "^PASS" "$log"; then
+  if [ "$status" = 0 ] && grep -q "^PASS" "$log"; then
     passed=$((passed + 1))
     echo "  pass"
   else
@@ -129,6 +157,22 @@ for seed in 31 32 33; do run seq4d2 random "$seed"; done
 for seed in 34 35; do run seq4d2 storm "$seed"; done
 run seq4d2 backtoback 36
 for seed in 37 38 39; do run seq4d2 chaos "$seed"; done
+
+# Run the queue, up to $jobs at a time, and report in queue order
+rm -f "$build"/logs/*.status
+running=0
+for entry in "${runs[@]}"; do
+  run_one $entry &
+  running=$((running + 1))
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+for entry in "${runs[@]}"; do
+  report $entry
+done
 
 [ "$failed" -eq 0 ] || echo "failed: ${failures[*]}"
 echo "$passed passed, $failed failed"
