@@ -795,6 +795,7 @@ GENERATORS = {
     "resend_order": gen_loss_stream,
     "resend_skip": gen_loss_stream,
     "replay_timeout_clean": gen_loss_stream,
+    "replay_timeout_short": gen_loss_stream,
 }
 GENERATORS.update(reset_generators())
 

@@ -467,19 +467,123 @@ task automatic test_resend_skip();
   resend_overtake("resend_skip", 1);
 endtask
 
-// A replay timeout above the round trip never fires while acks progress on a clean link
+// REPLAY_TIMEOUT at its smallest usable value never fires on a clean link. That value is the
+// block's own part of the ack loop plus the channel's round trip between the pins.
 task automatic test_replay_timeout_clean();
+  localparam int OwnLoop = 31;
+  int channel_loop;
+  int setting;
+  longint own;
   timeout = cycle + 100000;
+  channel_loop = u_ab.delay + u_ba.delay;
+  if (!$value$plusargs("LOSS_REPLAY_TIMEOUT=%d", setting)) setting = OwnLoop + channel_loop;
   loss_start();
-  u_b_apb.apb_write(LossReplayTimeout, 32'd200);
-  u_ba.replay_timeout = 200;
-  $display("%0d: replay_timeout_clean: REPLAY_TIMEOUT 200 at B, clean channel", cycle);
+  u_b_apb.apb_write(LossReplayTimeout, setting);
+  u_ba.replay_timeout = setting;
+  $display(
+      "%0d: replay_timeout_clean: REPLAY_TIMEOUT %0d at B, own part %0d plus channel round trip %0d",
+      cycle, setting, OwnLoop, channel_loop);
   wait_traffic(60000);
   loss_check(1);
-  $display("MEASURE replay_timeout_clean: B full resends %0d, flits resent %0d, target 0",
-           loss_cnt_b["CNT_FULL_RESEND"], u_ba.resends);
+
+  // Split the loop that B's replay unit sees into the two instances' stages and the channel
+  own = u_b.u_link_stats.tx_latency_max + u_b.u_link_stats.rx_latency_max +
+      u_a.u_link_stats.turn_max;
+  $display("MEASURE replay_timeout_clean: ack loop at B's replay unit %0d to %0d cycles, limit %0d",
+           u_b.u_link_stats.loop_min, u_b.u_link_stats.loop_max, OwnLoop + channel_loop);
+  $display(
+      "MEASURE replay_timeout_clean: own part %0d (B transmit %0d, B receive %0d, A turn %0d to %0d), channel %0d",
+      own, u_b.u_link_stats.tx_latency_max, u_b.u_link_stats.rx_latency_max,
+      u_a.u_link_stats.turn_min, u_a.u_link_stats.turn_max, u_b.u_link_stats.loop_max - own);
+  $display(
+      "MEASURE replay_timeout_clean: B full resends %0d, flits resent %0d, longest timer count %0d, target 0 resends",
+      loss_cnt_b["CNT_FULL_RESEND"], u_ba.resends, u_b.u_link_stats.timer_peak);
   if (loss_cnt_b["CNT_FULL_RESEND"] != 0 || u_ba.resends != 0)
     fail_test("B resent on a clean link");
+  if (u_b.u_link_stats.loop_count == 0 || u_a.u_link_stats.turn_max < 0 ||
+      u_b.u_link_stats.tx_latency_max < 0 || u_b.u_link_stats.rx_latency_max < 0) begin
+    fail_test("the ack loop probes saw no flit");
+  end else begin
+    if (u_b.u_link_stats.loop_max > OwnLoop + channel_loop) begin
+      fail_test(
+          $sformatf(
+          "ack loop %0d above the stated %0d", u_b.u_link_stats.loop_max, OwnLoop + channel_loop));
+    end
+    if (own > OwnLoop) fail_test($sformatf("own part %0d above the stated %0d", own, OwnLoop));
+    if (u_b.u_link_stats.loop_max - own != channel_loop) begin
+      fail_test($sformatf(
+                "channel part %0d, the channels are set to %0d",
+                u_b.u_link_stats.loop_max - own,
+                channel_loop
+                ));
+    end
+  end
+
+  // A run whose timer never came near the setting would show nothing
+  if (u_b.u_link_stats.timer_peak < channel_loop) begin
+    fail_test($sformatf(
+              "longest timer count %0d, below the channel round trip %0d",
+              u_b.u_link_stats.timer_peak,
+              channel_loop
+              ));
+  end
+endtask
+
+// REPLAY_TIMEOUT below the ack loop starts full resends on a clean link after every pause in
+// traffic, at most one per NAK_HOLDOFF. The receiver drops the copies and the link stays up.
+task automatic test_replay_timeout_short();
+  localparam int Setting = 200;
+  logic [31:0] holdoff;
+  logic [31:0] status_a;
+  logic [31:0] status_b;
+  int lost;
+  int duplicated;
+  int reordered;
+  timeout = cycle + 100000;
+  loss_start();
+
+  // Turn off the channel's timing check of full resends, which holds only above the ack loop.
+  // Below it the timer runs out while acks already on the wire have yet to reach the replay unit.
+  u_ba.check_timeout = 0;
+  u_b_apb.apb_write(LossReplayTimeout, Setting);
+  u_ba.replay_timeout = Setting;
+  u_b_apb.apb_read(LossNakHoldoff, holdoff);
+  $display("%0d: replay_timeout_short: REPLAY_TIMEOUT %0d at B, NAK_HOLDOFF %0d, clean channel",
+           cycle, Setting, holdoff);
+  wait_traffic(60000);
+  loss_check(1);
+  lost = u_a_mgr.reads_total - u_a_mgr.reads_done + u_b_mgr.reads_total - u_b_mgr.reads_done;
+  duplicated = u_a_mgr.unexpected + u_b_mgr.unexpected;
+  reordered = u_a_mgr.mismatched + u_b_mgr.mismatched;
+  u_a_apb.apb_read(STATUS, status_a);
+  u_b_apb.apb_read(STATUS, status_b);
+  $display(
+      "MEASURE replay_timeout_short: B full resends %0d (%0d seen on the wire), flits resent %0d, closest full resends %0d cycles apart, NAK_HOLDOFF %0d",
+      loss_cnt_b["CNT_FULL_RESEND"], u_ba.full_starts, u_ba.resends,
+      u_b.u_link_stats.full_spacing_min, holdoff);
+  $display("MEASURE replay_timeout_short: ack loop at B's replay unit %0d to %0d cycles",
+           u_b.u_link_stats.loop_min, u_b.u_link_stats.loop_max);
+  if (loss_cnt_b["CNT_FULL_RESEND"] == 0 || u_ba.full_starts == 0 || u_ba.resends == 0) begin
+    fail_test("B never started a full resend below the ack loop");
+  end
+  if (u_b.u_link_stats.full_resends != longint'(loss_cnt_b["CNT_FULL_RESEND"])) begin
+    fail_test($sformatf(
+              "CNT_FULL_RESEND %0d, the replay unit fired %0d",
+              loss_cnt_b["CNT_FULL_RESEND"],
+              u_b.u_link_stats.full_resends
+              ));
+  end
+  if (u_b.u_link_stats.full_spacing_min >= 0 &&
+      u_b.u_link_stats.full_spacing_min < longint'(holdoff)) begin
+    fail_test(
+        $sformatf(
+        "full resends %0d cycles apart, NAK_HOLDOFF %0d", u_b.u_link_stats.full_spacing_min, holdoff
+        ));
+  end
+  if (lost != 0 || duplicated != 0 || reordered != 0) begin
+    fail_test($sformatf("lost %0d, duplicated %0d, reordered %0d", lost, duplicated, reordered));
+  end
+  if ((status_a & LINK_UP) == 0 || (status_b & LINK_UP) == 0) fail_test("the link went down");
 endtask
 
 // Run this group's tests
@@ -501,6 +605,7 @@ initial begin
     "resend_order": test_resend_order();
     "resend_skip": test_resend_skip();
     "replay_timeout_clean": test_replay_timeout_clean();
+    "replay_timeout_short": test_replay_timeout_short();
     default: ran = 1'b0;
   endcase
   if (ran) test_done = 1'b1;
