@@ -487,6 +487,64 @@ machine at most 4 cycles after its row 0 leaves ``bry_protect``. The
 receive state in transmitted headers reflects a flit at most 8 cycles after
 its row 1. No flit is released in the cycle after a clear.
 
+Replay timeout
+~~~~~~~~~~~~~~
+
+The replay timer counts the cycles of ``LINK_UP`` in which the sender holds
+flits and no received header moves its first unacknowledged sequence number
+forward. It restarts on that progress and when a full resend starts, and it
+stays at zero while nothing is held. When it reaches ``REPLAY_TIMEOUT``, a
+full resend starts as soon as the full-resend holdoff allows.
+
+On a clean link the timer runs longest after a pause in traffic. It then
+counts from the first flit sent into an empty replay buffer until the header
+that acknowledges that flit reaches the replay unit. This ack loop is the
+block's own latency, summed over both instances, plus the round trip C of the
+channel. C is the sum of the two one-way delays from ``phy_tx_data`` of one
+instance to ``phy_rx_data`` of the other, and it is set by your PHY, lanes and
+package. The timer never fires on a clean link when::
+
+   REPLAY_TIMEOUT >= 31 + C
+
+The block's own 31 cycles are fixed by the RTL and are the same for every
+instance:
+
+==========================================================  ======
+Stage                                                       Cycles
+==========================================================  ======
+Row 0 leaves ``bry_replay`` until it is on ``phy_tx_data``  4
+Far instance, ``phy_rx_data`` until its ack is on the pins  17
+Far instance, wait for its next flit slot                   0 or 1
+``phy_rx_data`` until the header reaches ``bry_replay``     9
+Total, at most                                              31
+==========================================================  ======
+
+The timer is compared with ``REPLAY_TIMEOUT`` once per flit slot, so the
+exact smallest value can lie up to two cycles below 31 + C. In the testbench
+each direction of the channel delays by 87 cycles, so C is 174 and 31 + C is
+205. There the replay unit sees an ack loop of 204 cycles. A setting of 203
+started full resends and 204 did not.
+
+A smaller value fires after every pause in traffic, because acks that are
+still on their way cannot stop the timer. The full resend sends flits that
+the far side already has, and the far side drops them as duplicates, so
+nothing is lost, duplicated or reordered and the link stays up. The cost is
+bandwidth. Under steady traffic the full resend holds back new flits, the
+next new flit again goes into an empty replay buffer, and the timeout
+repeats. In the testbench at 200 cycles every DATA flit was sent twice, with
+one full resend every 408 cycles. At most one full resend starts per
+``NAK_HOLDOFF``.
+
+The hardware accepts every value and does not raise one below 31 + C, because
+the block cannot know C. A floor at its own 31 cycles would still let every
+value up to 30 + C fire. You must compute the value from the round trip of
+your channel, and leave a margin above it on a link that loses flits. A lost
+flit stops in-order progress from the ack of the flit before it until the ack
+of its resend, which is one ack loop plus the time the NAK takes to act. In the
+testbench a single lost flit (``lost_flit``) let the timer reach 209 cycles,
+against 203 on a clean link, so a value close to 31 + C also starts a full
+resend after each loss.
+
 Link-state handshake
 --------------------
 
@@ -664,7 +722,7 @@ Offset  Name               Access  Reset  Description
 0x01C   TRAIN_TIMEOUT      RW      32768  Bits 19:0, cycles in TRAIN
 0x020   ALIGN_TIMEOUT      RW      2048   Bits 15:0, cycles in ALIGN
 0x024   SILENCE_TIMEOUT    RW      4096   Bits 15:0, cycles in UP without a good flit
-0x028   REPLAY_TIMEOUT     RW      1024   Bits 15:0, cycles without ack progress
+0x028   REPLAY_TIMEOUT     RW      1024   Bits 15:0, cycles without ack progress, at least 31 plus the channel round trip
 0x02C   NAK_HOLDOFF        RW      256    Bits 11:0, cycles between resends for one NAK
 0x030   RESP_WEIGHT        RW      4      Bits 3:0, response messages before a waiting request (0 acts as 1)
 0x040   ERR_CNT            RC      0      Bad flits, protocol errors, retrains, link failures, peer resets and illegal bursts
