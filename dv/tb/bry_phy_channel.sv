@@ -66,6 +66,7 @@ module bry_phy_channel #(
   int delay = 87;
   int train_delay_min = 20;
   int train_delay_max = 60;
+  bit train_hold = 0;
   int flit_err = 0;
   int byte_err = 0;
   bit quiet = 0;
@@ -585,9 +586,10 @@ module bry_phy_channel #(
 
     cycle <= cycle + 1;
 
-    // Train done follows a new train request after a while
+    // Train done follows a new train request after a while. A held PHY drops it and
+    // finishes training only after the hold ends.
     train_req_q <= train_req;
-    if (train_req && !train_req_q) begin
+    if (train_hold || (train_req && !train_req_q)) begin
       train_done <= 1'b0;
       train_count = $urandom_range(train_delay_max, train_delay_min);
     end else if (train_count > 0) begin
