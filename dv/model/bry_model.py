@@ -730,6 +730,35 @@ def reset_generators():
                 peer_reset_case(model, rng, side, never))
     return cases
 
+# Link state and queue depth cases
+
+
+def gen_align_train_en_fall(model, rng):
+    refused_pair(model, rng, "a", 5, 0x0000_1900_0000)
+    model.barrier()
+    gen_train_en_fall(model, rng)
+
+
+def gen_queue_full(model, rng):
+    """Writes whose responses the far memory holds, then enough 16-beat
+    reads and writes to fill every far queue and buffer."""
+    side = model.sides["a"]
+    for index in range(8):
+        side.write(index % 4, 0x0000_2000_0000 + index * 2048, 3, 7, INCR,
+                   full_beats(rng, 4))
+    model.new_session()
+    for index in range(80):
+        side.write(index % 8, 0x0000_3000_0000 + index * 2048, 15, 7, INCR,
+                   full_beats(rng, 16))
+        side.read(index % 8, 0x0000_4000_0000 + index * 2048, 15, 7, INCR)
+
+
+def gen_reset_quiet(model, rng):
+    model.sides["a"].read(1, 0x0000_1000_0000, 15, 7, INCR)
+    model.new_session()
+    fresh_session(model, rng, "ab", 24, 0x0000_3000_0000, 0x0000_4000_0000)
+
+
 def gen_none(model, rng):
     pass
 
@@ -796,6 +825,12 @@ GENERATORS = {
     "resend_skip": gen_loss_stream,
     "replay_timeout_clean": gen_loss_stream,
 }
+GENERATORS.update({
+    "train_done_drop": gen_retrain,
+    "align_train_en_fall": gen_align_train_en_fall,
+    "queue_full": gen_queue_full,
+    "reset_quiet": gen_reset_quiet,
+})
 GENERATORS.update(reset_generators())
 
 
