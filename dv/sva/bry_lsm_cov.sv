@@ -56,8 +56,6 @@ module bry_lsm_cov
   cover property (@(posedge clk) live_q && prev_q == LsmTrain && state_q == LsmAlign);
   c_align_to_up :
   cover property (@(posedge clk) live_q && prev_q == LsmAlign && state_q == LsmUp);
-  c_train_to_train :
-  cover property (@(posedge clk) rst_n && state_q == LsmTrain && retrain && !over_limit);
   c_align_to_train :
   cover property (@(posedge clk) live_q && prev_q == LsmAlign && state_q == LsmTrain);
   c_up_to_train :
@@ -77,9 +75,12 @@ module bry_lsm_cov
   c_failed_to_disabled :
   cover property (@(posedge clk) live_q && prev_q == LsmFailed && state_q == LsmDisabled);
 
-  // Retrain causes
+  // Retrain causes. A training timeout below the limit is the only way from TRAIN
+  // back to TRAIN, so its point stands for that transition too. At the limit it
+  // is the move to FAILED above.
   c_retrain_train_timeout :
-  cover property (@(posedge clk) rst_n && retrain && state_q == LsmTrain && timer_done);
+  cover property (@(posedge clk) rst_n && retrain && state_q == LsmTrain && timer_done &&
+                  !over_limit);
   c_retrain_align_timeout :
   cover property (@(posedge clk) rst_n && retrain && state_q == LsmAlign && timer_done);
   c_retrain_bad_flits :
