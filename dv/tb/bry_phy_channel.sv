@@ -100,6 +100,41 @@ module bry_phy_channel #(
   bit in_run = 0;
   longint run_start = 0;
 
+  // Resend runs against the resend rules. A run is the resends between two NULL or new DATA
+  // flits, or a resend that does not continue the one before. A NAK run stays inside a range
+  // that a NAK named, a full resend starts at the oldest held flit, and no run passes over a
+  // held flit that no header has freed. The end of a full resend is checked some cycles late,
+  // so that a retrain that cuts it short can cancel the check.
+  localparam int RunNak = 1;
+  localparam int RunFull = 2;
+  localparam int RunEither = 3;
+  localparam int RunEndDelay = 64;
+  bit check_runs = 0;
+  bit run_open = 0;
+  int run_kind = 0;
+  int run_first = 0;
+  int run_last = 0;
+  int run_end = 0;
+  int run_nak_end = 0;
+  longint run_began = 0;
+  bit run_overtaken = 0;
+  bit run_overtaken_held = 0;
+  bit retrain_open = 0;
+  int nak_end[SeqSpace];
+  bit end_due = 0;
+  longint end_at = 0;
+  int end_from = 0;
+  int end_to = 0;
+  longint end_began = 0;
+  longint runs_nak = 0;
+  longint runs_full = 0;
+  longint runs_either = 0;
+  longint full_flits = 0;
+  longint full_complete = 0;
+  longint end_overtakes = 0;
+  longint end_overtakes_held = 0;
+  longint progress_times[$];
+
   // Loss recovery and header records
   recovery_t recoveries[$];
   nak_t naks[$];
@@ -207,6 +242,8 @@ module bry_phy_channel #(
     rx_data = '0;
     hdr_valid = 1'b0;
     hdr = '0;
+    for (int i = 0; i < SeqSpace; i++) nak_end[i] = -1;
+    if ($test$plusargs("CHECK_RUNS")) check_runs = 1;
     for (int i = 0; i < MaxDelay; i++) begin
       line_valid[i] = 1'b0;
       line_sos[i] = 1'b0;
@@ -295,6 +332,12 @@ module bry_phy_channel #(
       $display("%s: %0d full resends, the earliest %0d cycles after the last ack progress", Name,
                full_starts, full_gap_min);
     end
+    if (check_runs) begin
+      $display(
+          "%s: resend runs checked: %0d NAK, %0d full (%0d flits, %0d to their end), %0d either; %0d stopped short of their end by an ack past it, %0d of them with flits held beyond it",
+          Name, runs_nak, runs_full, full_flits, full_complete, runs_either, end_overtakes,
+          end_overtakes_held);
+    end
   endtask
 
   function automatic void clear_loop();
@@ -371,6 +414,10 @@ module bry_phy_channel #(
     in_run = 0;
     tail_valid = 0;
     nulls_since_data = 0;
+    for (int i = 0; i < SeqSpace; i++) nak_end[i] = -1;
+    run_open = 0;
+    end_due = 0;
+    retrain_open = 0;
   endfunction
 
   // Mark one held flit as freed, and count it when it overtakes a running resend
@@ -393,11 +440,15 @@ module bry_phy_channel #(
 
     // Cumulative part
     if (seq_distance(oldest, (covered + 1) % SeqSpace) <= outstanding) begin
-      if (oldest != (covered + 1) % SeqSpace || outstanding == 0) last_progress = cycle;
+      if (oldest != (covered + 1) % SeqSpace || outstanding == 0) begin
+        last_progress = cycle;
+        note_progress();
+      end
       while (oldest != (covered + 1) % SeqSpace) begin
         free_seq(oldest);
         oldest = (oldest + 1) % SeqSpace;
       end
+      note_end_overtake();
     end else if (seq_distance((covered + 1) % SeqSpace, oldest) >= SeqSpace / 2) begin
       order_error($sformatf(
                   "ack covers %0d, beyond the last sequence sent %0d",
@@ -428,6 +479,7 @@ module bry_phy_channel #(
         naks[$].ack != ack) begin
       naks.push_back('{nak_seq, header[24], ack, cycle});
     end
+    note_nak(nak_seq, header[24] ? ack : nak_seq);
     if (header[24]) begin
       for (int s = nak_seq; s != (ack + 1) % SeqSpace; s = (s + 1) % SeqSpace) nak_asked[s] = 1;
     end else begin
@@ -438,6 +490,193 @@ module bry_phy_channel #(
         free_seq(s);
       end
     end
+  endfunction
+
+  // Ack progress as the transmitter can have seen it, some cycles behind the wire
+  function automatic void note_progress();
+    while (progress_times.size() > 1 && progress_times[1] <= cycle - resend_margin) begin
+      void'(progress_times.pop_front());
+    end
+    if (progress_times.size() == 0 || progress_times[$] != cycle) progress_times.push_back(cycle);
+  endfunction
+
+  function automatic longint settled_progress();
+    while (progress_times.size() > 1 && progress_times[1] <= cycle - resend_margin) begin
+      void'(progress_times.pop_front());
+    end
+    if (progress_times.size() == 0) return last_progress;
+    return progress_times[0];
+  endfunction
+
+  // Widest range that a NAK of this sequence has named
+  function automatic void note_nak(int nak_seq, int last);
+    if (nak_end[nak_seq] < 0 || seq_distance(
+            nak_seq, last
+        ) > seq_distance(
+            nak_seq, nak_end[nak_seq]
+        )) begin
+      nak_end[nak_seq] = last;
+    end
+  endfunction
+
+  function automatic int run_span();
+    return seq_distance(run_first, run_kind == RunNak ? run_nak_end : run_end);
+  endfunction
+
+  // Note an ack that passes the end of the open run before the run has reached it
+  function automatic void note_end_overtake();
+    int reach;
+    if (!run_open || run_overtaken) return;
+    reach = seq_distance(run_first, oldest);
+    if (reach > run_span() && reach < SeqSpace / 2 && seq_distance(
+            run_first, run_last
+        ) < run_span()) begin
+      run_overtaken = 1;
+      run_overtaken_held = oldest != next_seq;
+    end
+  endfunction
+
+  // A retrain replaces a running resend and is followed by a full resend
+  function automatic void retrain_started();
+    retrain_open = 1;
+    run_open = 0;
+    end_due = 0;
+  endfunction
+
+  // A held flit that was sent before the run and never freed must not be passed over
+  function automatic bit held_unfreed(int seq, longint began, longint by);
+    return seq_sent[seq] && first_sent[seq] < began && !(freed_at[seq] >= 0 && freed_at[seq] <= by);
+  endfunction
+
+  // Every held flit between the end of a full resend and its range end was freed before it ended
+  function automatic void check_full_end();
+    end_due = 0;
+    for (int s = end_from;; s = (s + 1) % SeqSpace) begin
+      if (held_unfreed(s, end_began, end_at)) begin
+        order_error($sformatf(
+                    "full resend begun at %0d ended in cycle %0d before held flit %0d, which no header had freed",
+                    end_began,
+                    end_at,
+                    s
+                    ));
+        break;
+      end
+      if (s == end_to) break;
+    end
+  endfunction
+
+  // Close the open run at a NULL flit, a new DATA flit or the start of another run
+  function automatic void run_break();
+    if (!run_open) return;
+    run_open = 0;
+    if (run_overtaken && seq_distance(run_first, run_last) < run_span()) begin
+      end_overtakes++;
+      if (run_overtaken_held) end_overtakes_held++;
+    end
+    if (run_kind == RunFull) begin
+      if (run_last == run_end) full_complete++;
+      if (end_due) check_full_end();
+      if (seq_distance(run_first, run_last) < seq_distance(run_first, run_end)) begin
+        end_due   = 1;
+        end_at    = cycle;
+        end_from  = (run_last + 1) % SeqSpace;
+        end_to    = run_end;
+        end_began = run_began;
+      end
+    end
+  endfunction
+
+  // Start a run: a NAK must have named its first flit, or a full resend must be due and start
+  // at the oldest held flit
+  function automatic void run_begin(int seq);
+    bit may_nak;
+    bit may_full;
+    int passed;
+    may_nak  = nak_end[seq] >= 0;
+    may_full = retrain_open || cycle - settled_progress() >= replay_timeout - resend_margin;
+    passed   = -1;
+    if (seq_distance(oldest, seq) < seq_distance(oldest, next_seq)) begin
+      for (int s = oldest; s != seq; s = (s + 1) % SeqSpace) begin
+        if (held_unfreed(s, cycle, cycle)) begin
+          passed = s;
+          break;
+        end
+      end
+    end
+    if (may_full && passed >= 0) begin
+      if (!may_nak) begin
+        order_error($sformatf(
+                    "full resend starts at %0d and passes over held flit %0d, which no header had freed",
+                    seq,
+                    passed
+                    ));
+      end
+      may_full = 0;
+    end else if (!may_nak && !may_full) begin
+      order_error(
+          $sformatf(
+          "DATA %0d resent, but no NAK named it and no replay timeout or retrain was due", seq));
+    end
+    run_open = 1;
+    run_first = seq;
+    run_last = seq;
+    run_began = cycle;
+    run_overtaken = 0;
+    run_overtaken_held = 0;
+    run_end = (next_seq + SeqSpace - 1) % SeqSpace;
+    run_nak_end = may_nak ? nak_end[seq] : seq;
+    if (may_nak && may_full) begin
+      run_kind = RunEither;
+      runs_either++;
+    end else if (may_full) begin
+      run_kind = RunFull;
+      runs_full++;
+    end else begin
+      run_kind = RunNak;
+      runs_nak++;
+    end
+    if (may_full) begin
+      retrain_open = 0;
+      full_flits++;
+    end
+  endfunction
+
+  // Check one resend against the open run, or start a run with it
+  function automatic void run_resend(int seq);
+    if (run_open && seq_distance(
+            run_last, seq
+        ) != 0 && seq_distance(
+            run_last, seq
+        ) < SeqSpace / 2 && first_sent[seq] < run_began && seq_distance(
+            run_first, seq
+        ) <= run_span()) begin
+      for (int s = (run_last + 1) % SeqSpace; s != seq; s = (s + 1) % SeqSpace) begin
+        if (held_unfreed(s, run_began, cycle)) begin
+          order_error($sformatf(
+                      "resend run from %0d went from %0d to %0d, passing over held flit %0d, which no header had freed",
+                      run_first,
+                      run_last,
+                      seq,
+                      s
+                      ));
+          break;
+        end
+      end
+      if (run_kind == RunEither && seq_distance(
+              run_first, seq
+          ) > seq_distance(
+              run_first, run_nak_end
+          )) begin
+        run_kind = RunFull;
+        runs_either--;
+        runs_full++;
+      end
+      if (run_kind != RunNak) full_flits++;
+      run_last = seq;
+      return;
+    end
+    run_break();
+    run_begin(seq);
   endfunction
 
   // Check one DATA flit against what was sent and freed
@@ -451,6 +690,8 @@ module bry_phy_channel #(
       resent_at[seq] = -1;
       nak_asked[seq] = 0;
       in_run = 0;
+      nak_end[seq] = -1;
+      run_break();
       if (seq_distance(oldest, seq) + 1 > window_max) window_max = seq_distance(oldest, seq) + 1;
       if (check_order && seq_distance(oldest, seq) + 1 > Window) begin
         order_error($sformatf(
@@ -495,6 +736,7 @@ module bry_phy_channel #(
     end
     run_count++;
     resent_at[seq] = cycle;
+    if (check_runs) run_resend(seq);
     if (!check_order) return;
     if (check_skip && freed_at[seq] >= 0 && cycle - freed_at[seq] > resend_margin) begin
       order_error($sformatf(
@@ -584,10 +826,12 @@ module bry_phy_channel #(
     int read_ptr;
 
     cycle <= cycle + 1;
+    if (end_due && cycle - end_at >= RunEndDelay) check_full_end();
 
     // Train done follows a new train request after a while
     train_req_q <= train_req;
     if (train_req && !train_req_q) begin
+      retrain_started();
       train_done <= 1'b0;
       train_count = $urandom_range(train_delay_max, train_delay_min);
     end else if (train_count > 0) begin
@@ -622,6 +866,7 @@ module bry_phy_channel #(
         flit_data = header[0] && header[2:1] == StateRun && handshake_seen;
         flit_seq  = int'(header[12:3]);
         if (header[2:1] != StateRun) begin
+          retrain_open = 0;
           sent.delete();
           next_seq = 0;
           if (session_live) new_session();
@@ -639,6 +884,7 @@ module bry_phy_channel #(
         end else begin
           session_live = 1;
           in_run = 0;
+          run_break();
           if (check_order && flit_seq != next_seq) begin
             order_error($sformatf("NULL flit announces %0d, next DATA is %0d", flit_seq, next_seq));
           end
