@@ -795,6 +795,9 @@ GENERATORS = {
     "resend_order": gen_loss_stream,
     "resend_skip": gen_loss_stream,
     "replay_timeout_clean": gen_loss_stream,
+    "full_resend_held": gen_loss_stream,
+    "full_resend_overtake": gen_loss_stream,
+    "full_resend_retrain": gen_one_side_retrain,
 }
 GENERATORS.update(reset_generators())
 

@@ -1,1 +1,100 @@
-// resend tests
+// Resend run tests
+
+localparam int ResendReplayTimeout = 300;
+localparam int ResendLateTimeout = 600;
+localparam int ResendDropLimit = 1200;
+
+// Reset, link up and start the loss traffic with every resend run checked on the wire
+task automatic resend_start(int replay_timeout);
+  loss_start();
+  u_ab.check_runs = 1;
+  u_ba.check_runs = 1;
+  u_b_apb.apb_write(LossReplayTimeout, replay_timeout);
+  u_ba.replay_timeout = replay_timeout;
+endtask
+
+task automatic resend_report(string test);
+  $display(
+      "MEASURE %s: B full resends %0d, NAKs acted on %0d, flits resent %0d, full runs on the wire %0d (%0d run to their end), resends stopped short by an ack past their end %0d, wire errors %0d",
+      test, loss_cnt_b["CNT_FULL_RESEND"], loss_cnt_b["CNT_NAK_RX"], u_ba.resends, u_ba.runs_full,
+      u_ba.full_complete, u_ba.end_overtakes, u_ba.order_errors + u_ab.order_errors);
+endtask
+
+// A full resend sends every held flit from the oldest. A->B flits are dropped until B's replay
+// timeout has started a full resend and the resend has reached its end, so no ack cuts it short.
+task automatic test_full_resend_held();
+  longint start;
+  timeout = cycle + 100000;
+  resend_start(ResendReplayTimeout);
+  wait (u_ba.next_seq == LossSeq);
+  $display("%0d: full_resend_held: A->B dropped until B ends a full resend, REPLAY_TIMEOUT %0d",
+           cycle, ResendReplayTimeout);
+  start = cycle;
+  u_ab.drop_next = ResendDropLimit;
+  wait (u_ba.full_complete != 0 || u_ab.drop_next == 0);
+  u_ab.drop_next = 0;
+  $display("%0d: full_resend_held: A->B clean again after %0d cycles, B has resent %0d flits",
+           cycle, cycle - start, u_ba.resends);
+  wait_traffic(60000);
+  loss_check(1);
+  resend_report("full_resend_held");
+  if (loss_cnt_b["CNT_FULL_RESEND"] == 0) fail_test("B never started a full resend");
+  if (u_ba.full_complete == 0) fail_test("no full resend reached its end on the wire");
+endtask
+
+// A cumulative ack passes the end of a running full resend. A->B flits are dropped until B's
+// replay timeout starts a full resend, then let through. The timeout is long enough for B to have
+// stopped sending new flits, out of window or credit, a round trip before the resend starts, so
+// the first ack to reach B covers every flit that the resend has still to send. The resend must
+// stop and send nothing else, although B holds the acknowledged flits until its free walk
+// reaches them.
+task automatic test_full_resend_overtake();
+  longint start;
+  timeout = cycle + 100000;
+  resend_start(ResendLateTimeout);
+  wait (u_ba.next_seq == LossSeq);
+  $display(
+      "%0d: full_resend_overtake: A->B dropped until B starts a full resend, REPLAY_TIMEOUT %0d",
+      cycle, ResendLateTimeout);
+  start = cycle;
+  u_ab.drop_next = ResendDropLimit;
+  wait (u_ba.runs_full != 0 || u_ab.drop_next == 0);
+  u_ab.drop_next = 0;
+  $display("%0d: full_resend_overtake: A->B clean again after %0d cycles, B has resent %0d flits",
+           cycle, cycle - start, u_ba.resends);
+  wait_traffic(60000);
+  loss_check(1);
+  resend_report("full_resend_overtake");
+  if (loss_cnt_b["CNT_FULL_RESEND"] == 0) fail_test("B never started a full resend");
+  if (u_ba.end_overtakes == 0)
+    fail_test("no running resend was stopped short by an ack past its end");
+endtask
+
+// A retrain starts a full resend of every held flit from the oldest. This is one_side_retrain, in
+// which B alone retrains, with every resend run checked on the wire.
+task automatic test_full_resend_retrain();
+  u_ab.check_runs = 1;
+  u_ba.check_runs = 1;
+  test_one_side_retrain();
+  $display(
+      "MEASURE full_resend_retrain: B full runs on the wire %0d (%0d run to their end), flits resent %0d, wire errors %0d",
+      u_ba.runs_full, u_ba.full_complete, u_ba.resends, u_ab.order_errors + u_ba.order_errors);
+  if (u_ab.order_errors + u_ba.order_errors != 0) fail_test("resend check on the wire failed");
+  if (u_ba.runs_full == 0) fail_test("B sent no full resend after its retrain");
+endtask
+
+// Run this group's tests
+initial begin
+  logic ran;
+  test_groups++;
+  wait (test_go);
+  ran = 1'b1;
+  case (test_name)
+    "full_resend_held": test_full_resend_held();
+    "full_resend_overtake": test_full_resend_overtake();
+    "full_resend_retrain": test_full_resend_retrain();
+    default: ran = 1'b0;
+  endcase
+  if (ran) test_done = 1'b1;
+  else test_groups_declined++;
+end
