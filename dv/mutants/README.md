@@ -10,10 +10,13 @@ mutants.tsv holds 30 rows. draw.py collected every line of the units' RTL that o
 operators can change, outside assertions, and split the lines into control and data by what they
 contain. It then drew 15 lines of each kind once with shuf from a fixed random source and wrote the
 first matching operator's result as the new text. draw.py leaves the test column empty. The column names
-the test that is expected to catch the row. It was filled in before the first run. For M05, M13 and M27 the
-first choice (rand_traffic 1, rand_traffic 5, rand_traffic 5) let the mutant survive, and the column now names
-an existing test that was seen to catch it. The other columns of a row are never edited, except that the line number
-follows the line when an RTL change moves it. A row is removed only when it no longer builds or its line has gone, and a
+the test that is expected to catch the row. It was filled in before the first run. For M05 and M13 the first
+choice (rand_traffic 1 and rand_traffic 5) let the mutant survive, and the column now names an existing test
+that was seen to catch it. M03 survived rand_traffic 5, and M27 survived rand_traffic 5 and then
+one_side_retrain, because no test built the case that each one breaks. Their column now names a test
+written for each (full_resend_overtake and full_resend_held), which also turns on the channel model's check
+of every resend run. The other columns of a row are never edited, except that the line number follows the
+line when an RTL change moves it. A row is removed only when it no longer builds or its line has gone, and a
 later draw only appends rows.
 
 The rewrite of bry_unpack for whole-flit parsing removed the lines of M11, M19, M22 and M29, so those rows left the
