@@ -116,6 +116,7 @@ module bry_phy_channel #(
   int run_last = 0;
   int run_end = 0;
   int run_nak_end = 0;
+  int run_length = 0;
   longint run_began = 0;
   bit run_overtaken = 0;
   bit run_overtaken_held = 0;
@@ -492,7 +493,7 @@ module bry_phy_channel #(
     end
   endfunction
 
-  // Ack progress as the transmitter can have seen it, some cycles behind the wire
+  // Keep the ack progress that the transmitter can have seen, some cycles behind the wire
   function automatic void note_progress();
     while (progress_times.size() > 1 && progress_times[1] <= cycle - resend_margin) begin
       void'(progress_times.pop_front());
@@ -508,17 +509,14 @@ module bry_phy_channel #(
     return progress_times[0];
   endfunction
 
-  // Widest range that a NAK of this sequence has named
+  // Record the widest range that a NAK of this sequence has named
   function automatic void note_nak(int nak_seq, int last);
-    if (nak_end[nak_seq] < 0 || seq_distance(
-            nak_seq, last
-        ) > seq_distance(
-            nak_seq, nak_end[nak_seq]
-        )) begin
-      nak_end[nak_seq] = last;
-    end
+    int widest;
+    widest = nak_end[nak_seq] < 0 ? -1 : seq_distance(nak_seq, nak_end[nak_seq]);
+    if (seq_distance(nak_seq, last) > widest) nak_end[nak_seq] = last;
   endfunction
 
+  // Give the distance from the first flit of the open run to its range end
   function automatic int run_span();
     return seq_distance(run_first, run_kind == RunNak ? run_nak_end : run_end);
   endfunction
@@ -526,11 +524,11 @@ module bry_phy_channel #(
   // Note an ack that passes the end of the open run before the run has reached it
   function automatic void note_end_overtake();
     int reach;
+    int done;
     if (!run_open || run_overtaken) return;
     reach = seq_distance(run_first, oldest);
-    if (reach > run_span() && reach < SeqSpace / 2 && seq_distance(
-            run_first, run_last
-        ) < run_span()) begin
+    done  = seq_distance(run_first, run_last);
+    if (reach > run_span() && reach < SeqSpace / 2 && done < run_span()) begin
       run_overtaken = 1;
       run_overtaken_held = oldest != next_seq;
     end
@@ -548,7 +546,7 @@ module bry_phy_channel #(
     return seq_sent[seq] && first_sent[seq] < began && !(freed_at[seq] >= 0 && freed_at[seq] <= by);
   endfunction
 
-  // Every held flit between the end of a full resend and its range end was freed before it ended
+  // Check that every held flit left after a full resend was freed before it ended
   function automatic void check_full_end();
     end_due = 0;
     for (int s = end_from;; s = (s + 1) % SeqSpace) begin
@@ -574,6 +572,7 @@ module bry_phy_channel #(
       if (run_overtaken_held) end_overtakes_held++;
     end
     if (run_kind == RunFull) begin
+      full_flits += run_length;
       if (run_last == run_end) full_complete++;
       if (end_due) check_full_end();
       if (seq_distance(run_first, run_last) < seq_distance(run_first, run_end)) begin
@@ -620,6 +619,7 @@ module bry_phy_channel #(
     run_open = 1;
     run_first = seq;
     run_last = seq;
+    run_length = 1;
     run_began = cycle;
     run_overtaken = 0;
     run_overtaken_held = 0;
@@ -635,21 +635,17 @@ module bry_phy_channel #(
       run_kind = RunNak;
       runs_nak++;
     end
-    if (may_full) begin
-      retrain_open = 0;
-      full_flits++;
-    end
+    if (may_full) retrain_open = 0;
   endfunction
 
   // Check one resend against the open run, or start a run with it
   function automatic void run_resend(int seq);
-    if (run_open && seq_distance(
-            run_last, seq
-        ) != 0 && seq_distance(
-            run_last, seq
-        ) < SeqSpace / 2 && first_sent[seq] < run_began && seq_distance(
-            run_first, seq
-        ) <= run_span()) begin
+    int step;
+    int reach;
+    step  = seq_distance(run_last, seq);
+    reach = seq_distance(run_first, seq);
+    if (run_open && step != 0 && step < SeqSpace / 2 && first_sent[seq] < run_began &&
+        reach <= run_span()) begin
       for (int s = (run_last + 1) % SeqSpace; s != seq; s = (s + 1) % SeqSpace) begin
         if (held_unfreed(s, run_began, cycle)) begin
           order_error($sformatf(
@@ -662,17 +658,13 @@ module bry_phy_channel #(
           break;
         end
       end
-      if (run_kind == RunEither && seq_distance(
-              run_first, seq
-          ) > seq_distance(
-              run_first, run_nak_end
-          )) begin
+      if (run_kind == RunEither && reach > seq_distance(run_first, run_nak_end)) begin
         run_kind = RunFull;
         runs_either--;
         runs_full++;
       end
-      if (run_kind != RunNak) full_flits++;
       run_last = seq;
+      run_length++;
       return;
     end
     run_break();
