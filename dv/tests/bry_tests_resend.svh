@@ -13,6 +13,14 @@ task automatic resend_start(int replay_timeout);
   u_ba.replay_timeout = replay_timeout;
 endtask
 
+// Stop at a wire error seen while the loss is placed, because a broken resend can leave the
+// traffic waiting out its limit of 60,000 cycles
+function automatic bit resend_failed();
+  if (u_ab.order_errors + u_ba.order_errors == 0) return 0;
+  fail_test("resend check on the wire failed while the loss was placed");
+  return 1;
+endfunction
+
 task automatic resend_report(string test);
   $display(
       "MEASURE %s: B full resends %0d, NAKs acted on %0d, flits resent %0d, full runs on the wire %0d (%0d run to their end), resends stopped short by an ack past their end %0d, wire errors %0d",
@@ -35,6 +43,7 @@ task automatic test_full_resend_held();
   u_ab.drop_next = 0;
   $display("%0d: full_resend_held: A->B clean again after %0d cycles, B has resent %0d flits",
            cycle, cycle - start, u_ba.resends);
+  if (resend_failed()) return;
   wait_traffic(60000);
   loss_check(1);
   resend_report("full_resend_held");
@@ -62,6 +71,7 @@ task automatic test_full_resend_overtake();
   u_ab.drop_next = 0;
   $display("%0d: full_resend_overtake: A->B clean again after %0d cycles, B has resent %0d flits",
            cycle, cycle - start, u_ba.resends);
+  if (resend_failed()) return;
   wait_traffic(60000);
   loss_check(1);
   resend_report("full_resend_overtake");
