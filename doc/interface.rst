@@ -227,8 +227,8 @@ tag, and may continue into the next DATA flit. PAD is a single all-zero slot.
 It is placed wherever no message can start, for example after the one header
 of each tag that a row allows, or at the end of a flit when nothing more is
 staged. It never appears inside a message, and the receiver skips each PAD
-slot on its own. Tags 6 and 7 are reserved. A receiver skips such a slot
-and counts a protocol error, at most one for each flit.
+slot on its own. Tags 6 and 7 are reserved, and a message that starts with
+one makes its flit malformed (see `Malformed flits`_).
 
 =======  ===  ================  ===============================
 Message  Tag  Slots             Content
@@ -349,9 +349,10 @@ B, in ``bry_axi_mgr``       4         ``m_axi_bready`` falls when full
 
 ``bry_axi_mgr`` drives WLAST from the AW length, so
 a W message whose ``last`` flag disagrees with the AW length is a protocol
-violation by the far side. A sender never places two headers of one tag in a
-row, and the receiver does not check it. No receive-buffer entry leaves, and
-no credit is returned, in the cycle of a clear.
+violation by the far side, which the receiver does not detect. A sender never
+places two headers of one tag in a row, and the receiver checks this (see
+`Malformed flits`_). No receive-buffer entry leaves, and no credit is
+returned, in the cycle of a clear.
 
 Receive buffers
 ~~~~~~~~~~~~~~~
@@ -382,6 +383,32 @@ B        2 x ``QueueDepth`` / 2      BID and BRESP
 A beat or request whose last slot is in a flit released in cycle n reaches the
 head of an empty buffer in cycle n+6. Each handshake at a buffer head frees
 one entry, which is returned as a credit (see Credits).
+
+Malformed flits
+~~~~~~~~~~~~~~~
+
+``bry_unpack`` checks every released flit against the message rules that the
+flit shows on its own. A flit is malformed when a message in it starts with a
+reserved tag (6 or 7), or when one of its rows holds two AW, two AR or two B
+headers. Two R or W headers cannot share a row, because each of these
+messages takes at least nine slots. A message that runs past the end of a
+flit is legal, because it continues in the next DATA flit.
+
+The receiver writes nothing from a malformed flit to any buffer or queue,
+and nothing from the flits after it until the link layer has cleared. It
+reports one protocol error, however many rules the flit breaks, which counts
+in ``CNT_PROTO_ERR`` and ``ERR_CNT``. The protocol error fails the link at
+once, as an exceeded ``RETRAIN_LIMIT`` does: ``CNT_LINK_FAIL`` and ``ERR_CNT``
+count the failure, the link layer clears 6 cycles after the malformed flit is
+released, and the state machine holds FAILED until you clear
+``CTRL.TRAIN_EN`` (see `Link failure and clear`_). No entry of the malformed
+flit reaches an AXI port. When you set ``TRAIN_EN`` again, the far instance
+sees a peer reset.
+
+The flit is not unpacked in part, because that would leave the link in a
+state the sender cannot know. For example, a dropped second AW would return
+one credit too few, and the manager port would pair its W beats with the next
+AW.
 
 Credits
 -------
@@ -541,7 +568,8 @@ consecutive bad flits, on ``SILENCE_TIMEOUT`` cycles in UP without a good
 flit, on a training or alignment timeout, and on a fall of
 ``phy_train_done`` outside TRAIN. A retrain is recovered after
 ``RECOVER_FLITS`` consecutive good flits in UP. More than ``RETRAIN_LIMIT``
-unrecovered retrains in a row fail the link.
+unrecovered retrains in a row fail the link, and so does a malformed flit
+(see `Malformed flits`_).
 
 Until the first ``LINK_UP`` after ``TRAIN_EN`` rises, training repeats without
 counting towards ``RETRAIN_LIMIT``, so the instance that is enabled first waits

@@ -23,6 +23,7 @@ module bry_lsm_fsm
     input  logic               peer_valid,
     input  link_state_e        peer_state,
     input  credit_ch_e         peer_credit_ch,
+    input  logic               proto_fail,
     // State
     output lsm_state_e         state,
     output lsm_state_e         state_next,
@@ -116,7 +117,10 @@ module bry_lsm_fsm
           end
         end
         LsmTrain, LsmAlign, LsmUp: begin
-          if (retrain_cause) begin
+          if (proto_fail) begin
+            fail = 1'b1;
+            state_d = LsmFailed;
+          end else if (retrain_cause) begin
             retrain = 1'b1;
             fail = over_limit;
             state_d = over_limit ? LsmFailed : LsmTrain;

@@ -232,6 +232,48 @@ module bry_unpack_place
   assign ar_pick = row_pick(ar_hit, in_slots);
   assign b_pick  = row_pick(b_hit, in_slots);
 
+  // Check the message rules
+  //
+  // A flit with a reserved tag or two headers of one tag in a row is dropped
+  // whole, as is every flit after it until the clear that follows, because a
+  // partial unpack would leave the credits and the W-to-AW pairing wrong. The
+  // check gates only the push registers, so it stays off the parse loop.
+  function automatic logic [1:0] row_twice(logic [SlotsPerFlit-1:0] hit);
+    logic [1:0] twice;
+    twice = '0;
+    for (int p = 0; p < SlotsPerFlit; p++) begin
+      for (int q = p + 1; q < SlotsPerFlit; q++) begin
+        if (q < RowSlots) begin
+          twice[0] = twice[0] | (hit[p] & hit[q]);
+        end else if (p >= RowSlots) begin
+          twice[1] = twice[1] | (hit[p] & hit[q]);
+        end
+      end
+    end
+    return twice;
+  endfunction
+
+  logic [1:0] aw_twice;
+  logic [1:0] ar_twice;
+  logic [1:0] b_twice;
+  logic malformed;
+  logic halt_q;
+  logic drop;
+
+  assign aw_twice = row_twice(aw_hit);
+  assign ar_twice = row_twice(ar_hit);
+  assign b_twice = row_twice(b_hit);
+  assign malformed = (|rsvd_hit) || (|aw_twice) || (|ar_twice) || (|b_twice);
+  assign drop = malformed || halt_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      halt_q <= 1'b0;
+    end else if (malformed) begin
+      halt_q <= 1'b1;
+    end
+  end
+
   // Register beats and queue entries
   logic  e_valid;
   flit_t e_slots;
@@ -251,10 +293,12 @@ module bry_unpack_place
       e_valid <= in_valid;
       lane0_q <= lane0;
       lane1_q <= lane1;
-      aw_push <= {&aw_row, |aw_row};
-      ar_push <= {&ar_row, |ar_row};
-      b_push <= {&b_row, |b_row};
-      proto_err <= |rsvd_hit;
+      lane0_q.valid <= lane0.valid && !drop;
+      lane1_q.valid <= lane1.valid && !drop;
+      aw_push <= drop ? 2'b00 : {&aw_row, |aw_row};
+      ar_push <= drop ? 2'b00 : {&ar_row, |ar_row};
+      b_push <= drop ? 2'b00 : {&b_row, |b_row};
+      proto_err <= malformed && !halt_q;
     end
   end
 

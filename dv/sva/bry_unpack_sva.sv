@@ -92,6 +92,11 @@ module bry_unpack_sva
   logic [1:0] ref_aw_row;
   logic [1:0] ref_ar_row;
   logic [1:0] ref_b_row;
+  logic [1:0] ref_aw_twice;
+  logic [1:0] ref_ar_twice;
+  logic [1:0] ref_b_twice;
+  logic ref_twice;
+  logic ref_bad;
 
   always_comb begin
     logic [TagW-1:0] tag;
@@ -113,6 +118,11 @@ module bry_unpack_sva
     ref_aw_row = '0;
     ref_ar_row = '0;
     ref_b_row = '0;
+    ref_aw_twice = '0;
+    ref_ar_twice = '0;
+    ref_b_twice = '0;
+    ref_twice = 1'b0;
+    ref_bad = 1'b0;
     for (int i = 0; i < SlotsPerFlit; i++) begin
       slot = parse_slots[i];
       if (ref_left == 0) begin
@@ -140,13 +150,16 @@ module bry_unpack_sva
           end
         end else if (tag == MsgAw) begin
           ref_aw++;
-          ref_aw_row[i/SlotsPerRow] = 1'b1;
+          ref_aw_twice[i/SlotsPerRow] = ref_aw_row[i/SlotsPerRow];
+          ref_aw_row[i/SlotsPerRow]   = 1'b1;
         end else if (tag == MsgAr) begin
           ref_ar++;
-          ref_ar_row[i/SlotsPerRow] = 1'b1;
+          ref_ar_twice[i/SlotsPerRow] = ref_ar_row[i/SlotsPerRow];
+          ref_ar_row[i/SlotsPerRow]   = 1'b1;
         end else if (tag == MsgB) begin
           ref_b++;
-          ref_b_row[i/SlotsPerRow] = 1'b1;
+          ref_b_twice[i/SlotsPerRow] = ref_b_row[i/SlotsPerRow];
+          ref_b_row[i/SlotsPerRow]   = 1'b1;
         end else if (tag != MsgPad) begin
           ref_rsvd = 1'b1;
         end
@@ -161,6 +174,8 @@ module bry_unpack_sva
         ref_left--;
       end
     end
+    ref_twice = (|ref_aw_twice) || (|ref_ar_twice) || (|ref_b_twice);
+    ref_bad   = ref_rsvd || ref_twice;
   end
 
   always_ff @(posedge clk) begin
@@ -189,25 +204,19 @@ module bry_unpack_sva
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       parse_valid |-> int'(parse_skip_out) == ref_left);
 
-  // At most one header of each tag per row, so two pushes per queue
-  a_one_aw_per_row :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) parse_valid |-> ref_aw <= 2);
-  a_one_ar_per_row :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) parse_valid |-> ref_ar <= 2);
-  a_one_b_per_row :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) parse_valid |-> ref_b <= 2);
-  a_rows_aw :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) parse_valid |-> int'($countones(
-      ref_aw_row
-  )) == ref_aw);
-  a_rows_ar :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) parse_valid |-> int'($countones(
-      ref_ar_row
-  )) == ref_ar);
-  a_rows_b :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) parse_valid |-> int'($countones(
-      ref_b_row
-  )) == ref_b);
+  // A peer that breaks the message rules stops every push until the clear
+  logic ref_halt_q;
+  logic ref_drop;
+
+  assign ref_drop = parse_valid && (ref_bad || ref_halt_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      ref_halt_q <= 1'b0;
+    end else if (parse_valid && ref_bad) begin
+      ref_halt_q <= 1'b1;
+    end
+  end
 
   // Keep one cycle of reference history for the write stage
   int unsigned ref_r_beats_q;
@@ -216,6 +225,11 @@ module bry_unpack_sva
   int unsigned ref_ar_q;
   int unsigned ref_b_q;
   logic ref_rsvd_q;
+  logic ref_twice_q;
+  logic ref_flag_q;
+  logic ref_keep;
+
+  assign ref_keep = parse_valid && !ref_drop;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -225,13 +239,17 @@ module bry_unpack_sva
       ref_ar_q <= 0;
       ref_b_q <= 0;
       ref_rsvd_q <= 1'b0;
+      ref_twice_q <= 1'b0;
+      ref_flag_q <= 1'b0;
     end else begin
-      ref_r_beats_q <= parse_valid ? ref_r_beats : 0;
-      ref_w_beats_q <= parse_valid ? ref_w_beats : 0;
-      ref_aw_q <= parse_valid ? ref_aw : 0;
-      ref_ar_q <= parse_valid ? ref_ar : 0;
-      ref_b_q <= parse_valid ? ref_b : 0;
+      ref_r_beats_q <= ref_keep ? ref_r_beats : 0;
+      ref_w_beats_q <= ref_keep ? ref_w_beats : 0;
+      ref_aw_q <= ref_keep ? ref_aw : 0;
+      ref_ar_q <= ref_keep ? ref_ar : 0;
+      ref_b_q <= ref_keep ? ref_b : 0;
       ref_rsvd_q <= parse_valid && ref_rsvd;
+      ref_twice_q <= parse_valid && ref_twice;
+      ref_flag_q <= parse_valid && ref_bad && !ref_halt_q;
     end
   end
 
@@ -252,9 +270,9 @@ module bry_unpack_sva
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       int'(b_push[0]) + int'(b_push[1]) == ref_b_q);
 
-  // Flag a reserved tag, and only then
-  a_rsvd_flagged :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) proto_err == ref_rsvd_q);
+  // Flag the first flit that breaks the message rules, and only that one
+  a_rule_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) proto_err == ref_flag_q);
 
   // The second beat of a flit ends in its second row
   a_lane1_late :
@@ -358,7 +376,9 @@ module bry_unpack_sva
       (w_push[0] && (w_word[0][DataW+:StrbW] == '0)) ||
       (w_push[1] && (w_word[1][DataW+:StrbW] == '0)));
   c_reserved_tag :
-  cover property (@(posedge clk) disable iff (!rst_n) proto_err);
+  cover property (@(posedge clk) disable iff (!rst_n) proto_err && ref_rsvd_q);
+  c_tag_twice_in_row :
+  cover property (@(posedge clk) disable iff (!rst_n) proto_err && ref_twice_q);
 
   c_r_len1 :
   cover property (@(posedge clk) disable iff (!rst_n || clear) parse_valid && ref_r_len[1]);
