@@ -730,6 +730,17 @@ def reset_generators():
                 peer_reset_case(model, rng, side, never))
     return cases
 
+def gen_proto_error(model, rng):
+    """Requests both ways, B's refused while B is FAILED, then a new session."""
+    for name in "ab":
+        old_session(model, rng, name, 24, 0x0000_1000_0000,
+                    0x0000_2000_0000)
+    model.barrier()
+    refused_pair(model, rng, "b", 3, 0x0000_1800_0000)
+    model.new_session()
+    fresh_session(model, rng, "ab", 120, 0x0000_3000_0000, 0x0000_4000_0000)
+
+
 def gen_none(model, rng):
     pass
 
@@ -795,6 +806,8 @@ GENERATORS = {
     "resend_order": gen_loss_stream,
     "resend_skip": gen_loss_stream,
     "replay_timeout_clean": gen_loss_stream,
+    "proto_rsvd_tag": gen_proto_error,
+    "proto_tag_twice": gen_proto_error,
 }
 GENERATORS.update(reset_generators())
 
