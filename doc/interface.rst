@@ -349,10 +349,9 @@ B, in ``bry_axi_mgr``       4         ``m_axi_bready`` falls when full
 
 ``bry_axi_mgr`` drives WLAST from the AW length, so
 a W message whose ``last`` flag disagrees with the AW length is a protocol
-violation by the far side, which the receiver does not detect. A sender never
-places two headers of one tag in a row, and the receiver checks this (see
-`Malformed flits`_). No receive-buffer entry leaves, and no credit is
-returned, in the cycle of a clear.
+violation by the far side. A sender never places two headers of one tag in a
+row, and the receiver checks this (see `Malformed flits`_). No receive-buffer
+entry leaves, and no credit is returned, in the cycle of a clear.
 
 Receive buffers
 ~~~~~~~~~~~~~~~
@@ -402,8 +401,8 @@ once, as an exceeded ``RETRAIN_LIMIT`` does: ``CNT_LINK_FAIL`` and ``ERR_CNT``
 count the failure, the link layer clears 6 cycles after the malformed flit is
 released, and the state machine holds FAILED until you clear
 ``CTRL.TRAIN_EN`` (see `Link failure and clear`_). No entry of the malformed
-flit reaches an AXI port. When you set ``TRAIN_EN`` again, the far instance
-sees a peer reset.
+flit reaches an AXI port. When you set ``TRAIN_EN`` again, a far instance that
+is still in RUN sees a peer reset.
 
 The flit is not unpacked in part, because that would leave the link in a
 state the sender cannot know. For example, a dropped second AW would return
