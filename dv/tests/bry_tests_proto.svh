@@ -1,7 +1,6 @@
 // Message rule tests
 
 // Message tags and AR slot fields of the interface specification
-localparam logic [2:0] TagPad = 3'd0;
 localparam logic [2:0] TagAr = 3'd3;
 localparam logic [2:0] TagReserved6 = 3'd6;
 localparam logic [2:0] TagReserved7 = 3'd7;
