@@ -759,6 +759,17 @@ def gen_reset_quiet(model, rng):
     fresh_session(model, rng, "ab", 24, 0x0000_3000_0000, 0x0000_4000_0000)
 
 
+def gen_proto_error(model, rng):
+    """Requests both ways, B's refused while B is FAILED, then a new session."""
+    for name in "ab":
+        old_session(model, rng, name, 24, 0x0000_1000_0000,
+                    0x0000_2000_0000)
+    model.barrier()
+    refused_pair(model, rng, "b", 3, 0x0000_1800_0000)
+    model.new_session()
+    fresh_session(model, rng, "ab", 120, 0x0000_3000_0000, 0x0000_4000_0000)
+
+
 def gen_none(model, rng):
     pass
 
@@ -828,6 +839,8 @@ GENERATORS = {
     "full_resend_held": gen_loss_stream,
     "full_resend_overtake": gen_loss_stream,
     "full_resend_retrain": gen_one_side_retrain,
+    "proto_rsvd_tag": gen_proto_error,
+    "proto_tag_twice": gen_proto_error,
 }
 GENERATORS.update({
     "train_done_drop": gen_retrain,
