@@ -501,7 +501,8 @@ current ack, NAK and credit fields with their original sequence number.
 
 The sender counts a protocol error for an ack or NAK beyond the last sequence
 number sent, and for a NAK outside the window or for a sequence it does not
-hold.
+hold. The error fails the link at once, as a malformed flit does (see
+`Malformed flits`_).
 
 The transmitted receive state can trail the released flits by up to two
 cycles, so a header may still NAK a flit that has just been released. The

@@ -98,7 +98,7 @@ module bry_lsm
       .peer_valid      (peer.valid),
       .peer_state      (peer.hdr.link_state),
       .peer_credit_ch  (peer.hdr.credit_ch),
-      .proto_fail      (evt.unpack_proto_err),
+      .proto_fail      (evt.unpack_proto_err || evt.replay_proto_err),
       .state           (state),
       .state_next      (state_next),
       .hs_state        (hs_state),
