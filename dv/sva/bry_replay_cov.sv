@@ -2,7 +2,7 @@
 
 module bry_replay_cov #(
     parameter int unsigned SeqW = 10,
-    parameter int unsigned ReplayDepth = 128
+    parameter int unsigned ReorderDepth = 128
 ) (
     input logic            clk,
     input logic            rst_n,
@@ -56,10 +56,12 @@ module bry_replay_cov #(
   c_full_resend_retrain :
   cover property (@(posedge clk) disable iff (!rst_n) fire_full && full_retrain_q);
 
-  // More flits held than the far reorder buffer takes, so the far side drops and catches up
+  // A resend while more flits are held than the far reorder buffer takes, so the far side has
+  // dropped flits ahead and is catching up. The span is compared with the reorder depth because
+  // the send window bounds it, and the window equals ReplayDepth at the default sizes.
   c_resend_catch_up :
   cover property (@(posedge clk) disable iff (!rst_n)
-      take_resend && (held_span > SeqW'(ReplayDepth)));
+      take_resend && ({1'b0, held_span} > (SeqW + 1)'(ReorderDepth)));
 
   // A retrain while a selective resend runs
   c_retrain_in_resend :
@@ -67,21 +69,22 @@ module bry_replay_cov #(
 
 endmodule
 
-bind bry_replay bry_replay_cov #(
-    .SeqW       (SeqW),
-    .ReplayDepth(ReplayDepth)
+// Bound at the top, where the reorder depth is known
+bind bry_top bry_replay_cov #(
+    .SeqW        (SeqW),
+    .ReorderDepth(ReorderDepth)
 ) u_replay_cov (
     .clk           (clk),
     .rst_n         (rst_n),
     .clear         (link.clear),
-    .nak_act       (nak_act),
-    .peer_single   (peer_single),
-    .peer_nak_seq  (peer_nak_seq),
-    .peer_ack      (peer_ack),
-    .fire_full     (fire_full),
-    .full_retrain_q(full_retrain_q),
-    .take_resend   (take_resend),
-    .held_span     (held_span),
-    .resend_on     (resend_on),
-    .retrain_req   (retrain_req)
+    .nak_act       (u_replay.nak_act),
+    .peer_single   (u_replay.peer_single),
+    .peer_nak_seq  (u_replay.peer_nak_seq),
+    .peer_ack      (u_replay.peer_ack),
+    .fire_full     (u_replay.fire_full),
+    .full_retrain_q(u_replay.full_retrain_q),
+    .take_resend   (u_replay.take_resend),
+    .held_span     (u_replay.held_span),
+    .resend_on     (u_replay.resend_on),
+    .retrain_req   (u_replay.retrain_req)
 );
