@@ -37,11 +37,15 @@ def read_info(path):
 
 
 def read_points(path):
-    """Sum cover property and covergroup bin counts by name.
+    """Sum cover property and covergroup bin counts by instance path.
 
-    Verilator already folds the two link-layer instances into one point.
+    Verilator already folds the two link-layer instances into one point. Its
+    module names carry a suffix for each parameter set (bry_reorder_sva__R80),
+    so a point is keyed by its instance path, which is the same in every
+    configuration, and named by its module without the suffix.
     """
     points = defaultdict(int)
+    names = {}
     record = re.compile(r"^C '(.*)' (\d+)$")
     with open(path, encoding="latin-1") as data:
         for raw in data:
@@ -53,14 +57,18 @@ def read_points(path):
                 sys.exit(f"coverage_report: unparsed line in {path}: {raw}")
             fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
             kind = fields.get("t")
-            if kind == "user":
-                name = fields["page"].split("/", 1)[1] + "." + fields["o"]
-            elif kind == "covergroup":
-                name = fields["page"].split("/", 1)[1] + "." + fields["h"]
-            else:
+            if kind not in ("user", "covergroup"):
                 continue
-            points[name] += int(match.group(2))
-    return points
+            module = fields["page"].split("/", 1)[1].split("__", 1)[0]
+            key = fields["h"]
+            names[key] = module + "." + (fields["o"] if kind == "user" else fields["h"])
+            points[key] += int(match.group(2))
+
+    # Name a point by its instance path where two share a module and label
+    count = defaultdict(int)
+    for name in names.values():
+        count[name] += 1
+    return {(names[key] if count[names[key]] == 1 else key): hits for key, hits in points.items()}
 
 
 def rtl_sources(path="rtl/bry.f"):
