@@ -8,6 +8,10 @@ FLIT_ERR ?= 0
 BYTE_ERR ?= 0
 PROOF    ?=
 DEPTH    ?=
+REORDER_DEPTH ?=
+COVER_ONLY ?=
+REGRESS_LIST ?= dv/tests/regress.list
+export REGRESS_LIST
 UNIT     ?=
 JOBS     ?= $(shell nproc)
 
@@ -16,7 +20,7 @@ TB_F     := dv/tb/bry_tb.f
 SVA_F    := dv/sva/bry_sva.f
 VENV     := $(BUILD)/venv
 PYTHON   := $(VENV)/bin/python3
-TB_DIR   := $(BUILD)/tb$(if $(DEPTH),_d$(DEPTH))
+TB_DIR   := $(BUILD)/tb$(if $(DEPTH),_d$(DEPTH))$(if $(REORDER_DEPTH),_r$(REORDER_DEPTH))
 TB_BIN   := $(TB_DIR)/Vbry_tb_top
 RTL_SRC  := $(shell sed -e 's/\#.*//' $(RTL_F) 2>/dev/null)
 TB_SRC   := $(wildcard dv/tb/*.sv dv/tests/*.svh dv/sva/*.sv)
@@ -28,12 +32,13 @@ LINT     := verilator --lint-only -Wall -Wno-UNUSEDPARAM rtl/bry_lint.vlt
 # The simulator's evaluation code is compiled at -O1 and its set-up code, which holds the
 # coverage tables in one large function, without optimisation, to keep the build short.
 VFLAGS   := --binary --timing --assert -Wno-fatal -x-initial unique -x-assign unique \
-            --build-jobs $(JOBS) -O2 -MAKEFLAGS OPT_FAST=-O1 $(if $(DEPTH),-GLinkDepth=$(DEPTH))
+            --build-jobs $(JOBS) -O2 -MAKEFLAGS OPT_FAST=-O1 $(if $(DEPTH),-GLinkDepth=$(DEPTH)) \
+            $(if $(REORDER_DEPTH),-GLinkReorderDepth=$(REORDER_DEPTH))
 # The regression simulator counts line, branch and cover points, so make coverage only merges
 # the data that make test leaves.
 COV_FLAGS := --coverage-line --coverage-user $(COV_VLT)
 
-.PHONY: all lint elab test coverage model formal mutants synth gls pnr venv clean
+.PHONY: all lint elab sim list-sims test coverage model formal mutants synth gls pnr venv clean
 
 all: lint elab test
 
@@ -69,13 +74,31 @@ $(TB_BIN): $(RTL_SRC) $(TB_SRC) $(RTL_F) $(TB_F) $(SVA_F) $(COV_VLT)
 	verilator $(VFLAGS) $(COV_FLAGS) -f $(RTL_F) -f $(SVA_F) -f $(TB_F) --top-module bry_tb_top -Mdir $(TB_DIR) \
 	  -o Vbry_tb_top > $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
 
-# DEPTH overrides the replay and reorder depths of both instances, in a
-# simulator and log folder of its own
-test: venv $(TB_BIN)
-	PYTHON=$(PYTHON) BUILD=$(if $(DEPTH),$(TB_DIR),$(BUILD)) bash dv/regress.sh "$(TEST)" $(SEED) $(FLIT_ERR) $(BYTE_ERR)
+sim: $(TB_BIN)
 
+# Build the simulator of every other configuration that the regression list names
+LIST_CONFIGS := $(shell awk '!/^\#/ {c = ""; for (i = 6; i <= NF; i++) if ($$i ~ /DEPTH=/) c = c "," $$i; \
+                  if (c != "") print substr(c, 2)}' $(REGRESS_LIST) 2>/dev/null | sort -u)
+
+list-sims:
+	@for config in $(LIST_CONFIGS); do \
+	  depth=; reorder=; \
+	  for field in $${config//,/ }; do \
+	    case $$field in DEPTH=*) depth=$${field#*=} ;; REORDER_DEPTH=*) reorder=$${field#*=} ;; esac; \
+	  done; \
+	  echo "test: simulator with DEPTH=$$depth REORDER_DEPTH=$$reorder"; \
+	  $(MAKE) --no-print-directory sim BUILD=$(BUILD) JOBS=$(JOBS) DEPTH=$$depth REORDER_DEPTH=$$reorder || exit 1; \
+	done
+
+# DEPTH overrides the replay and reorder depths of both instances, and REORDER_DEPTH the
+# reorder depth alone, each in a simulator and log folder of its own
+test: venv $(TB_BIN) $(if $(TEST),,list-sims)
+	PYTHON=$(PYTHON) BUILD=$(if $(DEPTH)$(REORDER_DEPTH),$(TB_DIR),$(BUILD)) BUILD_ROOT=$(BUILD) \
+	  bash dv/regress.sh "$(TEST)" $(SEED) $(FLIT_ERR) $(BYTE_ERR)
+
+# COVER_ONLY merges the named tests alone, as a partial result
 coverage:
-	bash dv/coverage.sh $(BUILD)
+	COVER_ONLY="$(COVER_ONLY)" bash dv/coverage.sh $(BUILD)
 
 model:
 	bash model/run.sh

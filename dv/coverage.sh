@@ -4,10 +4,9 @@ set -u
 cd "$(dirname "$0")/.."
 
 build=${1:-build}
-tb=$build/tb
-sim=$tb/Vbry_tb_top
+only=${COVER_ONLY:-}
 out=$build/coverage
-list=dv/tests/regress.list
+list=${REGRESS_LIST:-dv/tests/regress.list}
 mkdir -p "$out"
 
 fail() {
@@ -15,37 +14,80 @@ fail() {
   exit 1
 }
 
-# Refuse a simulator built without coverage
-[ -x "$sim" ] || fail "no simulator at $sim, run make test first"
-grep -q "^VM_COVERAGE = 1" "$tb/Vbry_tb_top_classes.mk" 2>/dev/null ||
-  fail "$sim was built without coverage"
+# Map the fields after byte_err to the simulator folder that make test used
+tb_folder() {
+  local field depth= reorder=
+  for field in "$@"; do
+    case "$field" in
+      known) ;;
+      DEPTH=[0-9]*) depth=${field#DEPTH=} ;;
+      REORDER_DEPTH=[0-9]*) reorder=${field#REORDER_DEPTH=} ;;
+      *) return 1 ;;
+    esac
+  done
+  echo "$build/tb${depth:+_d$depth}${reorder:+_r$reorder}"
+}
 
-# Collect the data of every top-level test, each newer than the simulator
+# Refuse a simulator built without coverage
+check_sim() {
+  local tb=$1
+  [ -x "$tb/Vbry_tb_top" ] || fail "no simulator at $tb, run make test first"
+  grep -q "^VM_COVERAGE = 1" "$tb/Vbry_tb_top_classes.mk" 2>/dev/null ||
+    fail "$tb/Vbry_tb_top was built without coverage"
+}
+
+# Collect the data of every top-level test, each newer than its simulator
 files=()
+folders=()
+picked=()
 missing=0
-while read -r name kind seed _; do
+while read -r name kind seed flit_err byte_err fields; do
   case "$name" in '' | \#*) continue ;; esac
-  if [ "$kind" = unit ]; then
-    echo "coverage: $name builds its own testbench without coverage, not counted"
+  # shellcheck disable=SC2086
+  if [ -z "$byte_err" ] || ! tb=$(tb_folder $fields); then
+    fail "unparsed line in $list: $name $kind $seed $flit_err $byte_err $fields"
+  fi
+  if [ -n "$only" ] && [[ " $only " != *" $name "* ]]; then
     continue
   fi
+  picked+=("$name")
+  if [ "$kind" = unit ]; then
+    echo "coverage: $name builds its own testbenches without coverage, not counted"
+    continue
+  fi
+  if [[ " ${folders[*]} " != *" $tb "* ]]; then
+    check_sim "$tb"
+    folders+=("$tb")
+  fi
   data=$tb/cases/$name.$seed/coverage.dat
-  if [ ! -s "$data" ] || [ ! "$data" -nt "$sim" ]; then
+  if [ ! -s "$data" ] || [ ! "$data" -nt "$tb/Vbry_tb_top" ]; then
     echo "coverage: missing or stale $data"
     missing=$((missing + 1))
     continue
   fi
-  echo "coverage: $name seed $seed"
+  echo "coverage: $name seed $seed from $tb"
   files+=("$data")
 done < "$list"
+
+# Every name of a partial merge must be in the list
+for name in $only; do
+  [[ " ${picked[*]} " == *" $name "* ]] || fail "$name is not in $list"
+done
 [ "$missing" -eq 0 ] || fail "$missing tests left no coverage data from the current simulator"
 [ "${#files[@]}" -gt 0 ] || fail "no coverage data"
 
 # Merge and report
-echo "coverage: merging ${#files[@]} files"
+echo "coverage: merging ${#files[@]} files from ${#folders[@]} simulators"
 verilator_coverage --write "$out/merged.dat" "${files[@]}" || fail "merge failed"
 verilator_coverage --write-info "$out/merged.info" "$out/merged.dat" || fail "lcov export failed"
 python3 dv/coverage_report.py "$out/merged.dat" "$out/merged.info" | tee "$out/report.txt"
 status=${PIPESTATUS[0]}
+if [ -n "$only" ]; then
+  echo "coverage: partial merge of $only, not the regression's result" | tee -a "$out/report.txt"
+fi
 [ "$status" -eq 0 ] || fail "see $out/report.txt"
-echo "coverage: pass"
+if [ -n "$only" ]; then
+  echo "coverage: partial pass, not the regression's result"
+else
+  echo "coverage: pass"
+fi

@@ -4,6 +4,8 @@
 # Runs one test (first argument) or every line of dv/tests/regress.list, up
 # to REGRESS_JOBS at a time. A line marked "known" is a listed known issue: it
 # runs and its result is printed, but it does not count towards the failures.
+# A line with DEPTH=N or REORDER_DEPTH=N fields runs on the simulator that make
+# builds with those settings, in its own folder under BUILD_ROOT.
 set -u
 cd "$(dirname "$0")/.."
 
@@ -12,15 +14,37 @@ seed_arg=${2:-1}
 flit_err_arg=${3:-0}
 byte_err_arg=${4:-0}
 build=${BUILD:-build}
+build_root=${BUILD_ROOT:-$build}
 jobs=${REGRESS_JOBS:-4}
-list=dv/tests/regress.list
+list=${REGRESS_LIST:-dv/tests/regress.list}
 mkdir -p "$build/logs"
+
+# Read the fields after byte_err: known, DEPTH=N and REORDER_DEPTH=N
+line_status=
+line_build=
+parse_fields() {
+  local field depth= reorder=
+  line_status=
+  for field in "$@"; do
+    case "$field" in
+      known) line_status=known ;;
+      DEPTH=[0-9]*) depth=${field#DEPTH=} ;;
+      REORDER_DEPTH=[0-9]*) reorder=${field#REORDER_DEPTH=} ;;
+      *) return 1 ;;
+    esac
+  done
+  line_build=$build
+  if [ -n "$depth$reorder" ]; then
+    line_build=$build_root/tb${depth:+_d$depth}${reorder:+_r$reorder}
+  fi
+}
 
 # Run one test into its own log and record its exit code
 run_one() {
-  local name=$1 kind=$2 seed=$3 flit_err=$4 byte_err=$5
+  local name=$1 kind=$2 seed=$3 flit_err=$4 byte_err=$5 build=${6:-$build}
   local log="$build/logs/${name}_${seed}.log"
   local start=$SECONDS
+  mkdir -p "$build/logs"
   if [ "$kind" = unit ]; then
     bash "dv/unit/${name%_unit}/run.sh" "$build/unit/${name%_unit}" "$seed" > "$log" 2>&1
   else
@@ -33,7 +57,7 @@ run_one() {
 
 # Print the summary lines of one finished test
 show() {
-  local name=$1 seed=$2
+  local name=$1 seed=$2 build=${3:-$build}
   local log="$build/logs/${name}_${seed}.log"
   grep -E "^(PASS|FAIL|MEASURE|STATS|[0-9]+ passed)|Assertion failed|%Error" "$log" | tail -n 14
   read -r rc secs < "$log.rc"
@@ -55,16 +79,25 @@ fi
 
 # Start every test of the list
 entries=()
-while read -r name kind seed flit_err byte_err status; do
+while read -r name kind seed flit_err byte_err fields; do
   case "$name" in ''|\#*) continue ;; esac
-  entries+=("$name $kind $seed $flit_err $byte_err ${status:-}")
+  # shellcheck disable=SC2086
+  if [ -z "$byte_err" ] || ! parse_fields $fields; then
+    echo "regress: unparsed line in $list: $name $kind $seed $flit_err $byte_err $fields"
+    exit 1
+  fi
+  if [ "$line_build" != "$build" ] && [ ! -x "$line_build/Vbry_tb_top" ]; then
+    echo "regress: no simulator at $line_build for $name, run make test without TEST to build it"
+    exit 1
+  fi
+  entries+=("$name $kind $seed $flit_err $byte_err ${line_status:--} $line_build")
 done < "$list"
 
 running=0
 for entry in "${entries[@]}"; do
   set -- $entry
-  echo "regress: starting $1 seed $3"
-  run_one "$1" "$2" "$3" "$4" "$5" &
+  echo "regress: starting $1 seed $3${7:+ in $7}"
+  run_one "$1" "$2" "$3" "$4" "$5" "$7" &
   running=$((running + 1))
   if [ "$running" -ge "$jobs" ]; then
     wait -n
@@ -80,7 +113,7 @@ known_failed=0
 failures=()
 for entry in "${entries[@]}"; do
   set -- $entry
-  if show "$1" "$3"; then
+  if show "$1" "$3" "$7"; then
     passed=$((passed + 1))
   elif [ "${6:-}" = known ]; then
     known_failed=$((known_failed + 1))

@@ -1,7 +1,8 @@
 // Two-instance testbench
 
 module bry_tb_top #(
-    parameter int unsigned LinkDepth = 256
+    parameter int unsigned LinkDepth = 256,
+    parameter int unsigned LinkReorderDepth = LinkDepth
 );
   import bry_tb_pkg::*;
 
@@ -221,7 +222,7 @@ module bry_tb_top #(
   // Instance A
   bry_top #(
       .ReplayDepth (LinkDepth),
-      .ReorderDepth(LinkDepth)
+      .ReorderDepth(LinkReorderDepth)
   ) u_a (
       .clk           (clk),
       .rst_n         (rst_n_a),
@@ -436,7 +437,7 @@ module bry_tb_top #(
   // Instance B
   bry_top #(
       .ReplayDepth (LinkDepth),
-      .ReorderDepth(LinkDepth)
+      .ReorderDepth(LinkReorderDepth)
   ) u_b (
       .clk           (clk),
       .rst_n         (rst_n_b),
