@@ -38,6 +38,7 @@ check_sim() {
 
 # Collect the data of every top-level test, each newer than its simulator
 files=()
+file_folders=()
 folders=()
 picked=()
 missing=0
@@ -67,6 +68,7 @@ while read -r name kind seed flit_err byte_err fields; do
   fi
   echo "coverage: $name seed $seed from $tb"
   files+=("$data")
+  file_folders+=("$tb")
 done < "$list"
 
 # Every name of a partial merge must be in the list
@@ -75,6 +77,19 @@ for name in $only; do
 done
 [ "$missing" -eq 0 ] || fail "$missing tests left no coverage data from the current simulator"
 [ "${#files[@]}" -gt 0 ] || fail "no coverage data"
+
+# Rename the parameter-set pages of the other simulators to the first one's, so that their
+# branches merge with the same branches of the first build
+reference=${files[0]}
+rm -rf "$out/aligned"
+mkdir -p "$out/aligned"
+for index in "${!files[@]}"; do
+  [ "${file_folders[$index]}" != "${file_folders[0]}" ] || continue
+  aligned=$out/aligned/$index.dat
+  python3 dv/coverage_report.py --align "$reference" "${files[$index]}" "$aligned" ||
+    fail "cannot align ${files[$index]}"
+  files[index]=$aligned
+done
 
 # Merge and report
 echo "coverage: merging ${#files[@]} files from ${#folders[@]} simulators"

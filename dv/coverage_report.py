@@ -71,6 +71,72 @@ def read_points(path):
     return {(names[key] if count[names[key]] == 1 else key): hits for key, hits in points.items()}
 
 
+def read_records(path):
+    """Split a coverage file into its records, each a list of fields and a count."""
+    record = re.compile(r"^C '(.*)' (\d+)$")
+    records = []
+    with open(path, encoding="latin-1") as data:
+        for raw in data:
+            raw = raw.rstrip("\n")
+            if raw.startswith("#") or not raw:
+                continue
+            match = record.match(raw)
+            if not match:
+                sys.exit(f"coverage_report: unparsed line in {path}: {raw}")
+            fields = [item.split("\x02", 1) for item in match.group(1).split("\x01") if item]
+            records.append((fields, int(match.group(2))))
+    return records
+
+
+def page_shapes(records):
+    """Map each module page to the set of its points, described without the page."""
+    shapes = defaultdict(set)
+    for fields, _ in records:
+        page = dict(fields).get("page", "")
+        shapes[page].add(tuple((key, value) for key, value in fields if key != "page"))
+    return {page: frozenset(points) for page, points in shapes.items()}
+
+
+def base_module(page):
+    return page.split("/", 1)[-1].split("__", 1)[0]
+
+
+def align(reference, source, output):
+    """Give the pages of another configuration the names of the reference's pages.
+
+    A module whose parameters differ between two builds gets a page of its own
+    in each (bry_reorder__R100, bry_reorder__R80), and the lcov export keeps
+    the branches of the two pages apart. A page of the source that the
+    reference lacks is renamed to the one reference page of the same module,
+    missing from the source, that holds exactly the same points. Any other
+    page stays apart and is counted on its own.
+    """
+    ref_shapes = page_shapes(read_records(reference))
+    records = read_records(source)
+    src_shapes = page_shapes(records)
+    mapping = {}
+    apart = []
+    for page, shape in src_shapes.items():
+        if page in ref_shapes:
+            continue
+        matches = [ref_page for ref_page, ref_shape in ref_shapes.items()
+                   if ref_page not in src_shapes and base_module(ref_page) == base_module(page)
+                   and ref_shape == shape]
+        if len(matches) == 1:
+            mapping[page] = matches[0]
+        else:
+            apart.append(page)
+    with open(output, "w", encoding="latin-1") as out:
+        out.write("# SystemC::Coverage-3\n")
+        for fields, count in records:
+            text = "\x01".join(
+                key + "\x02" + (mapping.get(value, value) if key == "page" else value)
+                for key, value in fields)
+            out.write(f"C '\x01{text}' {count}\n")
+    print(f"coverage_report: {source}: {len(mapping)} pages renamed to the reference's, "
+          f"{len(apart)} kept apart{': ' + ', '.join(sorted(apart)) if apart else ''}")
+
+
 def rtl_sources(path="rtl/bry.f"):
     """List the RTL files of the file list."""
     with open(path) as flist:
@@ -83,6 +149,9 @@ def percent(hit, total):
 
 
 def main():
+    if len(sys.argv) == 5 and sys.argv[1] == "--align":
+        align(sys.argv[2], sys.argv[3], sys.argv[4])
+        return 0
     dat, info = sys.argv[1], sys.argv[2]
     files = read_info(info)
     points = read_points(dat)
