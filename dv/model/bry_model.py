@@ -765,6 +765,21 @@ def gen_tail_loss(model, rng):
     stream_reads(model, 8, 15)
 
 
+def gen_range_nak_wrap(model, rng):
+    stream_reads(model, 160, 15)
+
+
+def gen_loss_ab(model, rng):
+    side = model.sides["b"]
+    base = 0x0000_1000_0000
+    for index in range(200):
+        side.read(index % 16, base + index * 2048, 15, 7, INCR)
+
+
+def gen_drop_catch_up(model, rng):
+    stream_reads(model, 160, 15)
+
+
 GENERATORS = {
     "rd_stream": gen_rd_stream,
     "replay_storm": gen_rd_stream,
@@ -795,6 +810,9 @@ GENERATORS = {
     "resend_order": gen_loss_stream,
     "resend_skip": gen_loss_stream,
     "replay_timeout_clean": gen_loss_stream,
+    "range_nak_wrap": gen_range_nak_wrap,
+    "loss_ab": gen_loss_ab,
+    "drop_catch_up": gen_drop_catch_up,
 }
 GENERATORS.update(reset_generators())
 
