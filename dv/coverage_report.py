@@ -68,7 +68,15 @@ def read_points(path):
     count = defaultdict(int)
     for name in names.values():
         count[name] += 1
-    return {(names[key] if count[names[key]] == 1 else key): hits for key, hits in points.items()}
+    return {(names[key] if count[names[key]] == 1 else unescape(key)): hits
+            for key, hits in points.items()}
+
+
+def unescape(path):
+    """Undo Verilator's escapes of generate block names (g_ch__BRA__*__KET__)."""
+    for escaped, plain in (("__BRA__", "["), ("__KET__", "]"), ("__DOT__", ".")):
+        path = path.replace(escaped, plain)
+    return path
 
 
 def read_records(path):
