@@ -145,6 +145,21 @@ def align(reference, source, output):
           f"{len(apart)} kept apart{': ' + ', '.join(sorted(apart)) if apart else ''}")
 
 
+def read_exclusions(path="dv/coverage.vlt"):
+    """Read the excluded cover points and their reasons."""
+    excluded = {}
+    with open(path) as config:
+        for raw in config:
+            line = raw.strip()
+            if not line.startswith("// point "):
+                continue
+            fields = line[len("// point "):].split(None, 1)
+            if len(fields) != 2:
+                sys.exit(f"coverage_report: exclusion without a reason in {path}: {line}")
+            excluded[fields[0]] = fields[1]
+    return excluded
+
+
 def rtl_sources(path="rtl/bry.f"):
     """List the RTL files of the file list."""
     with open(path) as flist:
@@ -196,12 +211,20 @@ def main():
     print()
     print(f"{'cover point':50} {'hits':>10}")
     missed = []
+    excluded = read_exclusions()
+    for name in sorted(excluded):
+        if name not in points:
+            print(f"coverage_report: excluded cover point {name} is not in the coverage data")
+            ok = False
     for name in sorted(points):
         count = points[name]
-        print(f"{name:50} {count:10}")
-        if count == 0:
+        note = f"  excluded: {excluded[name]}" if name in excluded else ""
+        print(f"{name:50} {count:10}{note}")
+        if count == 0 and name not in excluded:
             missed.append(name)
-    print(f"cover points: {len(points) - len(missed)} hit, {len(missed)} missed")
+    hit = sum(1 for count in points.values() if count)
+    print(f"cover points: {hit} hit, {len(missed)} missed, "
+          f"{sum(1 for name in excluded if name in points and points[name] == 0)} excluded")
     if not points:
         print("coverage_report: no cover point in the coverage data")
         ok = False
