@@ -213,7 +213,8 @@ module bry_axi_mgr #(
   end
 
   bry_axi_mgr_hold #(
-      .Width(WWordW)
+      .Width    (WWordW),
+      .ResetMask({1'b1, {StrbW{1'b1}}, {DataW{1'b0}}})
   ) u_w_hold (
       .clk       (clk),
       .rst_n     (rst_n),

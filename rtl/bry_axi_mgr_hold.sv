@@ -1,7 +1,8 @@
 // Manager output register with a spare entry
 
 module bry_axi_mgr_hold #(
-    parameter int unsigned Width = 64
+    parameter int unsigned Width = 64,
+    parameter logic [Width-1:0] ResetMask = '1
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -18,6 +19,7 @@ module bry_axi_mgr_hold #(
 
   logic             main_valid;
   logic [Width-1:0] main_data;
+  logic             main_load;
   logic             spare_valid;
   logic [Width-1:0] spare_data;
   logic [Width-1:0] spare_kept;
@@ -53,14 +55,29 @@ module bry_axi_mgr_hold #(
     end
   end
 
-  // Move data
+  // Load the presented entry only when one moves in. The ResetMask bits then
+  // hold their reset value or the last transfer while out_valid is low,
+  // never the idle input of an empty receive queue.
+  assign main_load = main_free && (spare_live || take);
+
   always_ff @(posedge clk) begin
-    if (main_free) begin
-      main_data <= spare_valid ? spare_kept : in_data;
-    end else if (take) begin
-      spare_data <= in_data;
-    end else if (scrub) begin
-      spare_data <= spare_kept;
+    for (int i = 0; i < Width; i++) begin
+      if (!rst_n && ResetMask[i]) begin
+        main_data[i] <= 1'b0;
+      end else if (main_load) begin
+        main_data[i] <= spare_valid ? spare_kept[i] : in_data[i];
+      end
+    end
+  end
+
+  // Fill or scrub the spare entry
+  always_ff @(posedge clk) begin
+    if (!main_free) begin
+      if (take) begin
+        spare_data <= in_data;
+      end else if (scrub) begin
+        spare_data <= spare_kept;
+      end
     end
   end
 

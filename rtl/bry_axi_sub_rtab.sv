@@ -109,11 +109,13 @@ module bry_axi_sub_rtab
   // beat queued behind it becomes SLVERR with zero data.
   localparam r_beat_t ScrubKeep = '{side: '{last: 1'b1, resp: 2'b00, id: '1}, data: '0};
   localparam r_beat_t ScrubSet = '{side: '{last: 1'b0, resp: RespSlverr, id: '0}, data: '0};
+  localparam r_beat_t ResetMask = '{side: '1, data: '0};
 
   bry_skid #(
       .Width    (BeatW),
       .ScrubKeep(ScrubKeep),
-      .ScrubSet (ScrubSet)
+      .ScrubSet (ScrubSet),
+      .ResetMask(ResetMask)
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),

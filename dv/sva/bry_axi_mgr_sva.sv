@@ -132,6 +132,39 @@ module bry_axi_mgr_sva
   a_no_new_ar :
   assert property (@(posedge clk) disable iff (!rst_n) old_work |-> !(ar_rx_valid && ar_rx_ready));
 
+  // Keep the request fields of the last cycle in flops
+  logic           rst_n_q;
+  logic [AxW-1:0] aw_prev_q;
+  logic [AxW-1:0] ar_prev_q;
+  logic [StrbW:0] w_control;
+  logic [StrbW:0] w_control_q;
+
+  assign w_control = {wlast, wstrb};
+
+  always_ff @(posedge clk) begin
+    rst_n_q <= rst_n;
+    aw_prev_q <= aw;
+    ar_prev_q <= ar;
+    w_control_q <= w_control;
+  end
+
+  // Leave reset with zero request fields, and change them only with VALID.
+  // A two-state simulator has no X, so these stand in for the gate-level
+  // check that the fields are known: a field that is not reset, or that
+  // follows a receive queue while VALID is low, shows up here from random state.
+  a_aw_reset_value :
+  assert property (@(posedge clk) rst_n && !rst_n_q |-> aw == '0);
+  a_ar_reset_value :
+  assert property (@(posedge clk) rst_n && !rst_n_q |-> ar == '0);
+  a_w_reset_value :
+  assert property (@(posedge clk) rst_n && !rst_n_q |-> w_control == '0);
+  a_aw_idle_stable :
+  assert property (@(posedge clk) rst_n && rst_n_q && !awvalid |-> aw == aw_prev_q);
+  a_ar_idle_stable :
+  assert property (@(posedge clk) rst_n && rst_n_q && !arvalid |-> ar == ar_prev_q);
+  a_w_idle_stable :
+  assert property (@(posedge clk) rst_n && rst_n_q && !wvalid |-> w_control == w_control_q);
+
   // Quiet ports in reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !awvalid && !wvalid && !arvalid && !rready && !bready);

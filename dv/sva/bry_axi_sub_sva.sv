@@ -164,6 +164,35 @@ module bry_axi_sub_sva #(
   a_writes_bound :
   assert property (@(posedge clk) disable iff (!rst_n) writes_total <= MaxOutstanding);
 
+  // Keep the response fields of the last cycle in flops
+  logic             rst_n_q;
+  logic [IdW+2-1:0] b_fields_q;
+  logic [IdW+3-1:0] r_fields_q;
+  logic [IdW+2-1:0] b_fields;
+  logic [IdW+3-1:0] r_fields;
+
+  assign b_fields = {s_axi_bresp, s_axi_bid};
+  assign r_fields = {s_axi_rlast, s_axi_rresp, s_axi_rid};
+
+  always_ff @(posedge clk) begin
+    rst_n_q <= rst_n;
+    b_fields_q <= b_fields;
+    r_fields_q <= r_fields;
+  end
+
+  // Leave reset with zero response fields, and change them only with VALID.
+  // A two-state simulator has no X, so these stand in for the gate-level
+  // check that the fields are known: a field that is not reset, or that
+  // follows a RAM read while VALID is low, shows up here from random state.
+  a_b_reset_value :
+  assert property (@(posedge clk) rst_n && !rst_n_q |-> b_fields == '0);
+  a_r_reset_value :
+  assert property (@(posedge clk) rst_n && !rst_n_q |-> r_fields == '0);
+  a_b_idle_stable :
+  assert property (@(posedge clk) rst_n && rst_n_q && !s_axi_bvalid |-> b_fields == b_fields_q);
+  a_r_idle_stable :
+  assert property (@(posedge clk) rst_n && rst_n_q && !s_axi_rvalid |-> r_fields == r_fields_q);
+
   // Nothing moves in reset
   a_reset_quiet :
   assert property (@(posedge clk)

@@ -3,7 +3,8 @@
 module bry_skid #(
     parameter int unsigned Width = 64,
     parameter logic [Width-1:0] ScrubKeep = '1,
-    parameter logic [Width-1:0] ScrubSet = '0
+    parameter logic [Width-1:0] ScrubSet = '0,
+    parameter logic [Width-1:0] ResetMask = '1
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -19,13 +20,18 @@ module bry_skid #(
 
   logic             main_valid;
   logic [Width-1:0] main_data;
+  logic             main_free;
+  logic             main_load;
   logic             spare_valid;
   logic [Width-1:0] spare_data;
   logic [Width-1:0] spare_view;
+  logic             take;
 
   assign in_ready  = rst_n && !spare_valid;
   assign out_valid = main_valid;
   assign out_data  = main_data;
+  assign take      = in_valid && in_ready;
+  assign main_free = !main_valid || out_ready;
 
   // Track occupancy
   always_ff @(posedge clk) begin
@@ -33,10 +39,10 @@ module bry_skid #(
       main_valid  <= 1'b0;
       spare_valid <= 1'b0;
     end else begin
-      if (!main_valid || out_ready) begin
-        main_valid  <= spare_valid || (in_valid && in_ready);
+      if (main_free) begin
+        main_valid  <= spare_valid || take;
         spare_valid <= 1'b0;
-      end else if (in_valid && in_ready) begin
+      end else if (take) begin
         spare_valid <= 1'b1;
       end
     end
@@ -46,14 +52,29 @@ module bry_skid #(
   // must complete unchanged, but nothing behind it may leave as it was.
   assign spare_view = scrub ? ((spare_data & ScrubKeep) | ScrubSet) : spare_data;
 
-  // Move data
+  // Load the presented entry only when one moves in. The ResetMask bits then
+  // hold their reset value or the last transfer while out_valid is low,
+  // never an idle input such as a RAM read of an empty buffer.
+  assign main_load  = main_free && (spare_valid || take) && !clear;
+
   always_ff @(posedge clk) begin
-    if (!main_valid || out_ready) begin
-      main_data <= spare_valid ? spare_view : in_data;
-    end else if (in_valid && in_ready) begin
-      spare_data <= in_data;
-    end else begin
-      spare_data <= spare_view;
+    for (int i = 0; i < Width; i++) begin
+      if (!rst_n && ResetMask[i]) begin
+        main_data[i] <= 1'b0;
+      end else if (main_load) begin
+        main_data[i] <= spare_valid ? spare_view[i] : in_data[i];
+      end
+    end
+  end
+
+  // Fill or scrub the spare entry
+  always_ff @(posedge clk) begin
+    if (!main_free) begin
+      if (take) begin
+        spare_data <= in_data;
+      end else begin
+        spare_data <= spare_view;
+      end
     end
   end
 
