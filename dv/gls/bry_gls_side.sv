@@ -219,6 +219,8 @@ module bry_gls_side #(
 
   // Check every control output in the first cycles after reset
   int since_reset = 0;
+  int checked = 0;
+  string checked_list = "";
   always @(negedge clk) begin
     since_reset <= rst_n ? since_reset + 1 : 0;
     if (rst_n && since_reset < 8) begin
@@ -260,13 +262,19 @@ module bry_gls_side #(
       check_known("phy_tx_sos", phy_tx_sos);
     end
     if (rst_n && since_reset == 8) begin
-      $display("gls %s: control outputs checked for X in the 8 cycles after reset", Name);
+      $display("gls %s: %0d control outputs checked for X in the 8 cycles after reset: %s", Name,
+               checked, checked_list);
     end
   end
 
   // Count every miss and name each port once
   int unknown = 0;
   task automatic check_known(input string port, input logic value);
+    if (since_reset == 0) begin
+      if (checked == 0) checked_list = port;
+      else checked_list = {checked_list, " ", port};
+      checked++;
+    end
     if (value === 1'bx || value === 1'bz) begin
       unknown++;
       if (since_reset == 0) $display("gls %s: FAIL %s unknown after reset", Name, port);
