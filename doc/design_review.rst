@@ -210,8 +210,9 @@ Second review
      - high
      - After a reset of the block, the receive side ignores the PHY for
        1,024 cycles, well over a round trip.
-     - Murphi link model, ``link_reset`` run (``make model``). Directed test:
-       not yet written.
+     - Murphi link model, ``link_reset`` run (``make model``), and
+       ``reset_quiet``: DATA 0 of the old session reaches the reset instance
+       inside its quiet time and is ignored.
 
 
 Review of the receive-path change
@@ -271,7 +272,8 @@ cycle, and the change was reviewed once more in the same way.
        dropped range is NAK'd as soon as it holds the lowest missing
        sequence.
      - ``reorder_unit`` (far test at depth 256 with a flit 200 ahead, and
-       lag test), ``double_loss`` (seeds 1 and 2)
+       lag test), ``double_loss`` (seeds 1 and 2), and ``drop_catch_up``,
+       which drops flits ahead of a 128-deep reorder buffer at the top level
    * - DR23
      - In a double loss the 128-entry replay buffer, not the window, stops
        the sender, because the SINGLE NAK frees only the flits between the

@@ -24,8 +24,12 @@ You run the regression with ``make test``. It runs every line of
 ``REGRESS_JOBS``. A line gives the test, its kind (unit or top), its seed and
 the channel error rates ``FLIT_ERR`` and ``BYTE_ERR``. You run one test with
 ``make test TEST=name SEED=n`` and add ``FLIT_ERR`` and ``BYTE_ERR`` for channel
-errors. ``DEPTH=n`` sets the replay and reorder depths of both instances and
-builds a separate simulator for them.
+errors. ``DEPTH=n`` sets the replay and reorder depths of both instances, and
+``REORDER_DEPTH=n`` the reorder depth alone, each in a simulator of its own.
+A line of the list that ends in ``DEPTH=n`` or ``REORDER_DEPTH=n`` runs on
+that simulator, and ``make test`` builds every simulator that the list names.
+The regression has one such line, ``drop_catch_up``, which needs a reorder
+buffer smaller than the send window.
 
 A test passes only on its ``PASS`` line. Its log is
 ``build/logs/name_seed.log``, and the files that the model writes for it are
@@ -35,7 +39,7 @@ its target or bound, and the ``STATS`` lines of the statistics monitor.
 
 A line marked ``known`` is a failing test that is listed in the known issues
 of the README. It runs and its result is printed, but its failure does not fail
-``make test``. ``replay_timeout_clean`` is the only such line.
+``make test``. There is no such line at present.
 
 Testbench
 ---------
@@ -94,6 +98,14 @@ test needs it, and checks that watch the resends on the wire.
      - Fails a resent flit that lies neither in a NAK'd range nor in the
        range held when a full resend began, a new flit beyond the send
        window, and a NULL flit whose next sequence is not the next DATA flit
+   * - ``check_runs``
+     - Follows each resend run on the wire. Fails a run whose first flit no
+       NAK named when no replay timeout or retrain was due, a full resend
+       that does not start at the oldest held flit, a NAK run that leaves
+       the widest range named for its first flit, a run that goes backwards
+       or passes over a held flit that no header has freed, and a full
+       resend that stops with unfreed held flits left (checked 64 cycles
+       later, so that a retrain can cancel it)
    * - ``check_skip``
      - Fails a resend of a flit that was freed after the resend started.
        A margin of 40 cycles covers the pipelines of the two instances.
@@ -162,7 +174,10 @@ top. The RTL modules contain no assertions.
        longest hold of in-order release, the peak reorder occupancy, flits
        dropped ahead of the buffer, RANGE and SINGLE NAKs, the peak replay
        entries in use, full resends, and the NULL flits in RUN split by the
-       reason that stopped a new flit
+       reason that stopped a new flit. It also measures the ack loop at the
+       replay unit, split into the transmit and receive latency of each
+       instance and the far instance's turn, the longest replay timer count
+       and the closest spacing of two full resends.
 
 The cover points are in the files ``bry_*_cov.sv`` of ``bry_axi_sub``,
 ``bry_pack``, ``bry_replay``, ``bry_protect`` and ``bry_lsm``, and in the
@@ -303,8 +318,44 @@ of 192 cycles plus 24, which is 216 cycles.
        flits acknowledged after it started
    * - ``replay_timeout_clean``
      - 1
-     - ``REPLAY_TIMEOUT`` of 200 cycles on a clean link must start no full
-       resend and resend nothing. Marked ``known`` in the regression list.
+     - ``REPLAY_TIMEOUT`` set to the smallest usable value of the interface
+       specification for the testbench channel, 31 + 174 = 205 cycles, on a
+       clean link. No full resend starts and nothing is resent, and the
+       measured ack loop at the replay unit stays below the setting.
+   * - ``replay_timeout_short``
+     - 1
+     - ``REPLAY_TIMEOUT`` of 200 cycles, below the ack loop, on a clean link.
+       Full resends start, nothing is lost, duplicated or reordered, and the
+       link stays up with no retrain. ``check_timeout`` is off, because the
+       timer runs out while acks are still in the receive pipeline.
+   * - ``range_nak_wrap``
+     - 1
+     - The flits 1022 to 1 are dropped, so that one RANGE NAK crosses the
+       sequence wrap. Each is delivered within 216 cycles.
+   * - ``loss_ab``
+     - 1
+     - Flits lost in the A to B direction: one spoiled and two consecutive
+       ones dropped, each delivered within 216 cycles
+   * - ``drop_catch_up``
+     - 1
+     - Runs with a reorder depth of 128 below the send window of 256. A
+       flit and its first resend are spoiled, so the receiver drops flits a
+       reorder depth ahead and NAKs them as a range when the gap fills. The
+       range NAK must reach the sender within 216 cycles of the fill, and the
+       spoiled flit is delivered within 474 cycles.
+   * - ``full_resend_held``
+     - 1
+     - Flits towards B are dropped until B's replay timeout (300 cycles)
+       starts a full resend, with ``check_runs`` on, so the full resend must
+       send every held and unfreed flit from the oldest
+   * - ``full_resend_overtake``
+     - 1
+     - As ``full_resend_held`` with a timeout of 600 cycles, so the first ack
+       covers every flit the running full resend still has to send. The test
+       fails unless that ack stops the resend short of its end.
+   * - ``full_resend_retrain``
+     - 1
+     - ``one_side_retrain`` with ``check_runs`` on
 
 .. list-table:: Link state, failure and reset tests
    :header-rows: 1
@@ -374,6 +425,37 @@ of 192 cycles plus 24, which is 216 cycles.
    * - ``first_cycle``
      - 1
      - An APB access and AXI requests in the first cycle after each reset
+   * - ``train_done_drop``
+     - 1
+     - The PHY of A drops ``phy_train_done`` in mid-traffic and holds training
+       past one ``TRAIN_TIMEOUT``. A counts two retrains and B none, and every
+       transaction completes once.
+   * - ``align_train_en_fall``
+     - 1
+     - ``TRAIN_EN`` cleared while A aligns, once before the first
+       ``LINK_UP`` and once during a retrain with traffic outstanding, which
+       completes with SLVERR, then a new session
+   * - ``queue_full``
+     - 1
+     - The far memory holds old write responses across a clear, so that the
+       far AW, AR, W and R queues and buffers fill and the sender's AW, W and
+       B credit pools reach zero. Every transfer then completes against the
+       model.
+   * - ``reset_quiet``
+     - 1
+     - A sends DATA 0 while B is in SYNC, and B is reset so that the flit
+       arrives inside B's quiet time. Neither side leaves FRESH within 1,024
+       cycles of its reset, nothing of the old session reaches ``m_axi``, and
+       the new session runs (DR18).
+   * - ``proto_rsvd_tag``
+     - 1
+     - A flit with reserved tags is forced onto A's packer output. B drops
+       it whole, counts one protocol error and fails the link, every
+       outstanding transaction at B completes with SLVERR, and a new session
+       runs after ``TRAIN_EN`` is set again.
+   * - ``proto_tag_twice``
+     - 1
+     - As ``proto_rsvd_tag``, with two AR headers in one row
 
 Coverage
 --------
@@ -382,14 +464,18 @@ Coverage
 ``--coverage-user``, so every top-level test leaves a ``coverage.dat`` file
 in its case folder. ``make coverage`` (``dv/coverage.sh``) merges the files of
 the top-level tests of the regression list with ``verilator_coverage``. It
-fails if a file is missing or older than the simulator.
+fails if a file is missing or older than its simulator. The data of a
+simulator with other depths is merged after its module names are matched to
+those of the default build, and a point is counted by its instance path.
 ``dv/coverage_report.py`` then counts the lines and branches of the RTL under
 ``rtl/`` only, and every cover point. The target fails below 90% line or
 branch coverage, and on any cover point with no hits.
 
-Exclusions go in ``dv/coverage.vlt``, each with its reason on the line above
-it. There are none. The unit testbenches are built without coverage and are
-not counted.
+Exclusions go in ``dv/coverage.vlt``, one a line, each with its reason. The
+only one is the cover point ``bry_unpack_sva.c_b_full``: at most 64 writes
+can be outstanding and the subordinate port holds one response while BREADY
+is low, so the B queue of 64 entries never holds more than 63. The unit
+testbenches are built without coverage and are not counted.
 
 The figures of the last regression and coverage runs, and the known issues,
 are kept in the README.
@@ -401,8 +487,6 @@ These cases come from the design review and from the Counterexamples section
 of Protocol models. Each is to become a directed test. Until then it is
 covered only where the table of Design review says so.
 
-* A reset of one instance while the other has sent DATA 0 in RUN and it is
-  in SYNC (DR18, and case 1 of the counterexamples).
 * The pipeline cases 5 to 7 of the counterexamples: a new flit followed
   directly by a replay-timeout full resend that includes it, a new flit
   followed directly by a resend slot, and a gap that fills while a release
