@@ -454,9 +454,7 @@ module bry_replay #(
       nak_hold_on <= 1'b0;
       nak_hold_cnt <= '0;
     end else begin
-      // End a running resend when the link leaves RUN, since the full resend after a retrain
-      // replaces it
-      if (try_resend || !link.data_ok) resend_on <= resend_on_after && link.data_ok;
+      if (try_resend) resend_on <= resend_on_after;
       if (nak_act) resend_on <= 1'b1;
       nak_new <= !phase && nak_act;
       if (nak_act) begin
