@@ -108,6 +108,13 @@ counters, buffers and outstanding tables empty. In the first cycle after
 ``rst_n`` rises, every port can accept a transfer again. A reset of one
 instance is seen by the other as a peer reset (see `Link-state handshake`_).
 
+The control fields that go with a VALID are reset as well, so they are known
+from the first cycle after reset even in a netlist that starts unknown. These
+are BID, BRESP, RID, RRESP and RLAST of ``s_axi``, and every field of the AW
+and AR channels of ``m_axi`` together with WSTRB and WLAST. They read 0 after
+reset and keep their last value while their VALID is low. Data (RDATA, WDATA)
+is not reset.
+
 Flit format
 -----------
 
