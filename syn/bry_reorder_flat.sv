@@ -3,36 +3,36 @@
 module bry_reorder_flat
   import bry_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input  logic                           clk,
+    input  logic                           rst_n,
     // Checked rows from bry_protect
-    input  logic                            rx_valid,
-    input  logic                            rx_row,
-    input  logic [   $bits(flit_hdr_t)-1:0] rx_hdr,
-    input  logic [   SlotsPerRow*SlotW-1:0] rx_slots,
+    input  logic                           rx_valid,
+    input  logic                           rx_row,
+    input  logic [  $bits(flit_hdr_t)-1:0] rx_hdr,
+    input  logic [  SlotsPerRow*SlotW-1:0] rx_slots,
     // Peer header
-    output logic                            peer_valid,
-    output logic [   $bits(flit_hdr_t)-1:0] peer_hdr,
+    output logic                           peer_valid,
+    output logic [  $bits(flit_hdr_t)-1:0] peer_hdr,
     // Receive state
-    output logic [                SeqW-1:0] rxstate_ack,
-    output logic                            rxstate_nak_valid,
-    output logic [ $bits(nak_mode_e)-1:0]   rxstate_nak_mode,
-    output logic [                SeqW-1:0] rxstate_nak_seq,
+    output logic [               SeqW-1:0] rxstate_ack,
+    output logic                           rxstate_nak_valid,
+    output logic [  $bits(nak_mode_e)-1:0] rxstate_nak_mode,
+    output logic [               SeqW-1:0] rxstate_nak_seq,
     // Whole-flit release to bry_unpack
-    output logic                            release_valid,
-    output logic [                SeqW-1:0] release_seq,
-    output logic [SlotsPerFlit*SlotW-1:0]   release_slots,
+    output logic                           release_valid,
+    output logic [               SeqW-1:0] release_seq,
+    output logic [ SlotsPerFlit*SlotW-1:0] release_slots,
     // Link control
-    input  logic                            link_clear,
-    input  logic                            link_open,
-    input  logic                            link_data_ok,
-    input  logic                            link_full_resend,
-    input  logic [$bits(link_state_e)-1:0]  link_state,
-    input  logic [                     3:0] link_resp_weight,
-    input  logic [                    11:0] link_nak_holdoff,
-    input  logic [                    15:0] link_replay_timeout,
+    input  logic                           link_clear,
+    input  logic                           link_open,
+    input  logic                           link_data_ok,
+    input  logic                           link_full_resend,
+    input  logic [$bits(link_state_e)-1:0] link_state,
+    input  logic [                    3:0] link_resp_weight,
+    input  logic [                   11:0] link_nak_holdoff,
+    input  logic [                   15:0] link_replay_timeout,
     // Event
-    output logic                            evt_nak_tx
+    output logic                           evt_nak_tx
 );
 
   bry_flit_if rx ();
