@@ -39,12 +39,18 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export MACRO_PLACE_HALO = 2 2
+# Space the macros 12 um apart on their pin sides. Rows stop 2 um short of
+# each macro, so at a 2 um halo no row was left between macros, and the clock
+# and hold buffers of their pins were placed up to 110 um away (364 ps of clock
+# skew across the bry_reorder macros, and 6,329 hold buffers that detailed
+# placement could not legalize). The lower utilization makes room for the
+# wider spacing.
+export MACRO_PLACE_HALO = 6 2
 export GDS_ALLOW_EMPTY = fake.*
 # Repair hold with a margin: the flow's estimate after routing differs from
 # the extracted parasitics, and bry_lsm closed hold at BC but missed it by
 # 3.9 ps at WC on a port path with no margin
 export HOLD_SLACK_MARGIN = 10
 
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.55
