@@ -133,7 +133,7 @@ def unit_row(work, unit):
 
 
 def ps(value):
-    return f"{value:+,.1f} ps"
+    return "0" if value == 0 else f"{value:+,.1f} ps"
 
 
 def main():
@@ -163,7 +163,7 @@ def main():
         failed = failed or verdict == "fail"
         hours, rest = divmod(int(row["seconds"]), 3600)
         print(f"| Layout of `{unit}` at 320 MHz | routed, no DRC, no negative slack at WC and BC "
-              f"| {verdict}: {row['nets']:,} nets routed, {row['drc']} DRC, "
+              f"| {verdict}: routed ({row['nets']:,} nets), {row['drc']} DRC, "
               f"setup WNS {ps(slow['ws_max'])} TNS {ps(slow['tns_max'])} at WC, "
               f"{ps(fast['ws_max'])} at BC, hold {ps(slow['ws_min'])} at WC, "
               f"{ps(fast['ws_min'])} at BC (TNS {ps(slow['tns_min'])} and {ps(fast['tns_min'])}), "
