@@ -82,6 +82,7 @@ are installed into `build/venv` by the Makefile.
 | `make test TEST=rd_stream SEED=3` | One test |
 | `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100` | One test with channel errors |
 | `make test ... DEPTH=128` | The same with other replay and reorder depths, in a simulator of its own |
+| `make test ... REORDER_DEPTH=128` | The same with another reorder depth alone |
 | `make coverage` | Line, branch and cover-point figures from the data that `make test` left |
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
@@ -109,10 +110,13 @@ row says otherwise, the replay and reorder depths are the default 256.
 | Two losses 20 and 60 flits apart | nothing lost, duplicated or reordered | pass, release held 414 cycles, longest R gap 211 cycles | `make test TEST=double_loss SEED=1`, `SEED=2` |
 | Corrupted resend, recovery | at most 216 + `NAK_HOLDOFF` + 2 = 474 cycles | 466 cycles | `make test TEST=resend_corrupt SEED=1` |
 | Ack loop | 192 cycles modeled | 191 cycles | `make test TEST=rd_stream SEED=3` |
-| Regression | every test passes | 44 runs pass, `replay_timeout_clean` fails as listed below | `make test` |
-| RTL line and branch coverage | at least 90% each | 99.7% of lines (1,496 of 1,500), 97.4% of branches (1,322 of 1,357) | `make test`, then `make coverage` |
-| Cover points | every point hit | 86 of 103 hit, see the known issues | `make coverage` |
-| Mutants | every row killed or waived, at most two waived | 30 rows: the 26 rows of `dv/mutants/ci.list` killed, M03 and M27 survive, M21 and M25 waived | `make mutants` |
+| Ack loop at the replay unit, smallest usable `REPLAY_TIMEOUT` | at most 31 + C = 205 cycles, C = 174 in the testbench | 204 cycles (block 30, channel 174); 205 starts no full resend, 200 does | `make test TEST=replay_timeout_clean SEED=1`, `TEST=replay_timeout_short` |
+| Release delay with a range NAK across the sequence wrap, and with losses from A to B | at most 216 cycles | 214 cycles; 208 to 210 cycles | `make test TEST=range_nak_wrap SEED=1`, `TEST=loss_ab` |
+| Flits dropped ahead of a 128-deep reorder buffer, catch-up | range NAK within 216 cycles of the fill, lost flit within 474 cycles | 191 cycles, 466 cycles | `make test TEST=drop_catch_up SEED=1 REORDER_DEPTH=128` |
+| Regression | every test passes | 58 of 58 runs pass (3 unit testbenches, 55 top-level runs) | `make test` |
+| RTL line and branch coverage | at least 90% each | 99.7% of lines (1,526 of 1,530), 97.8% of branches (1,375 of 1,406) | `make test`, then `make coverage` |
+| Cover points | every point hit | 102 of 103 hit, 1 excluded with its reason in `dv/coverage.vlt` (`c_b_full`, unreachable) | `make coverage` |
+| Mutants | every row killed or waived, at most two waived | 30 rows: the 28 rows of `dv/mutants/ci.list` killed, M21 and M25 waived | `make mutants` |
 | Murphi models | pass, under 5 minutes each | 4 runs pass, 7 s to 122 s | `make model` |
 | Synthesis, slow corner (WC), 3.125 ns | no negative slack | worst setup slack +223.0 ps (W staging macro enable in `bry_axi_sub`), TNS 0. `bry_unpack` +1,319.5 ps, `bry_reorder` +1,110.9 ps | `make synth` |
 | Hold at the fast corner (BC), before buffering | checked | -30.0 ps, TNS -65,280 ps, only on paths from `m_axi_rdata` and `s_axi_wdata` into staging macro write pins, repaired by hold buffering in layout. Every other unit +1.8 ps or more | `make synth` |
@@ -121,7 +125,25 @@ row says otherwise, the replay and reorder depths are the default 256.
 | Handshake proofs of `bry_axi_sub`, `bry_axi_mgr` | pass | pass: handshake and ordering properties unbounded (abc pdr, 150 s and 84 s), RLAST bounded at depth 13 (470 s) and WLAST at depth 20 (895 s on a loaded machine) | `make formal PROOF=axi_sub_handshake`, `make formal PROOF=axi_mgr_handshake` |
 | `seq_order` proof | exactly-once, in-order delivery, unbounded or two wraps deep | pass: unbounded by k-induction (smtbmc yices, induction length 10) at reorder depths 4 (1,640 s) and 2 (490 s), bounded at depth 31, covers reach a lost flit's release and the drop path | `make formal PROOF=seq_order` |
 | Gate-level bring-up and reads | pass | pass: both instances reach `LINK_UP`, 64 of 64 R beats match (netlist of the RTL before the whole-flit receive path) | `make synth`, then `make gls` |
-| Layout of `bry_lsm` at 320 MHz | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, setup WNS +1,133.5 ps at WC, hold +2.2 ps at BC, hold -3.9 ps at WC | `make pnr UNIT=bry_lsm` |
+| Layout of `bry_lsm` at 320 MHz | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, setup WNS +1,132.2 ps at WC (TNS 0), hold +7.0 ps at WC and +10.1 ps at BC, 13,811 cells, 1 h 05 min, peak 4.7 GB. Run with a 2 um macro halo and 40% utilization, before the present settings | `make pnr UNIT=bry_lsm` |
+| Layout of `bry_reorder` at 320 MHz | routed, no DRC, no negative slack at WC and BC | not routed: the flow stopped in clock tree synthesis, when detailed placement could not legalize 6,329 hold buffers. Run with a 2 um macro halo and 40% utilization | `make pnr UNIT=bry_reorder` |
+| Layout of `bry_axi_mgr` at 320 MHz | routed, no DRC, no negative slack at WC and BC | not finished: clock tree and global route passed (45,158 cells, 16 macros, no overflow), and detailed routing was stopped by the kernel's out-of-memory killer at 15.1 GB, 80% through its first pass with 5,690 violations, while other builds ran beside it | `make pnr UNIT=bry_axi_mgr` |
+
+Layout runs one unit at a time through a flat-port wrapper in `syn/`, from the
+one `syn/config.mk` and `syn/bry_top.sdc` (`make pnr UNIT=bry_lsm`). Units of up
+to about 40,000 synthesized cells are laid out whole: `bry_lsm`, `bry_reorder`
+and `bry_axi_mgr`. Larger units are laid out in parts, each named as the UNIT:
+
+| Unit | Cells after synthesis | Parts laid out |
+|---|---|---|
+| `bry_protect` | 89,367 | `bry_protect_tx` (31,766), `bry_protect_rx` (57,601) |
+| `bry_unpack` | 231,300 | `bry_unpack_parse` (33,904), `bry_unpack_place` (54,488), `bry_unpack_rbuf` (35,627), `bry_unpack_wbuf` (39,620), `bry_unpack_axq` (31,024), `bry_unpack_bq` (4,166) |
+
+The AW and AR queues of `bry_unpack` are the same module with the same
+parameters, so the one layout `bry_unpack_axq` stands for both. The credit
+counters of `bry_unpack` (1,447 cells with the queue glue) are in no part.
+`bry_axi_sub` (about 55,000 cells), `bry_pack` and `bry_replay` (about 64,000
+each) are laid out whole, and no split of them is written yet.
 
 The depths were chosen by measurement. At 128 flits for both buffers
 `replay_storm` missed 97% at one of three seeds, so both default to 256. The
@@ -135,18 +157,18 @@ a feature not yet complete.
 
 | Item | Status and reason |
 |---|---|
-| `replay_timeout_clean` | Fails and is listed as known in the regression. The test sets `REPLAY_TIMEOUT` to 200 on a clean link whose ack loop is 191 cycles on the wire. The sender's replay unit sees an ack later than the wire does, by the latency of its own instance, so the timer runs out after a pause in traffic and a full resend starts. The resent flits advance no ack, so the timeout then repeats every 408 cycles. Nothing is lost. The specification does not yet state the smallest usable `REPLAY_TIMEOUT`, so it is open whether the test or the register description is to change. The reset value is 1,024. |
 | `seq_order` run time | The proof passes, but its task at reorder depth 4 took 1,640 s on a loaded machine against the ten minutes allowed, and the task at depth 2 has been run with sby alone, not yet inside one `make formal` run. The bounded tasks take close to their 600 s limit under load. `make formal` is not part of CI. |
 | `credit_bound`, `resp_bound` proofs | Fail. The link harness has to run `bry_pack` and `bry_unpack` at full width, because their message layout fixes the slot at 128 bits, and sby's model preparation does not finish. The bound checkers `bry_link_credit_sva` and `bry_link_order_sva` check credits against far occupancy and delivery order in every top-level test. There is no concurrent checker for the response bound. `make formal` is not part of CI. |
-| Missed cover points | `make coverage` fails on 17 points with no hits, so it is not part of CI. Unreachable at the default sizes: `bry_reorder_sva.c_drop_ahead` and `c_buffer_full`, because the send window equals the reorder depth (they are hit in `reorder_unit`, which is not counted). Not reached by any test yet: `c_range_nak_across_wrap`, `bry_replay_cov.c_resend_catch_up`, the three credit pools AW, B and W at zero, the five receive queues and buffers full, a reserved message tag, and the LSM transitions ALIGN to DISABLED, a retrain on a drop of `phy_train_done` and a training timeout (two points for one event). |
-| Mutant M27 | Survives `one_side_retrain` since the resend changes of this release. It picks the second scan candidate of a resend even when the first is still held, so a held flit is skipped and later repaired by a NAK, and no test checks that a full resend sends every held flit. It is out of `dv/mutants/ci.list` until such a check exists. |
-| Mutant M03 | Survives every test, including `resend_order`, which checks on the wire that every resent sequence lies in a NAK'd or full-resend range. By reasoning it is equivalent: the scan result it lets through is used only while a resend runs or a full resend fires, and both already enable the scan. It has not been proved with eqy or mcy, and the two waivers allowed are taken by M21 and M25, so it stays out of `dv/mutants/ci.list`. |
 | Mutants M21, M25 | Waived in `dv/mutants/known.list` as equivalent by reasoning (reset values that no output can observe). Neither was proved with eqy or mcy. |
 | Gate-level reset check | `make gls` fails its check that every control output is known after reset. 21 outputs of each instance stay X until their first transfer: `s_axi_bresp`, `s_axi_rresp`, `s_axi_rlast`, the `m_axi` AW and AR fields other than address and ID (`len`, `size`, `burst`, `lock`, `cache`, `prot`, `qos`, `region`), `m_axi_wstrb` and `m_axi_wlast`. They come from payload registers and a RAM read that are not reset, and each is qualified by its VALID, which is known. The gate-level run used the netlist of the RTL before the whole-flit receive path and took about 40 minutes. |
-| Layout | Only `bry_lsm` has been laid out, and it misses hold at the slow corner by 3.9 ps on a port path (`tx_in_bytes` to `phy_tx_data`), where the port's 20 ps minimum delay meets clock skew. The other units are not laid out. Before the whole-flit receive path their synthesized sizes ranged from 14,000 cells (`bry_reorder`) to 89,000 (`bry_protect`). |
+| Layout | Only `bry_lsm` passes. `bry_reorder` failed in clock tree synthesis: at a 2 um macro halo no placement row was left between its 62 macros, the clock and hold buffers of the macro pins were placed up to 110 um away, the macro clock skew reached 364 ps, and detailed placement could not legalize the 6,329 hold buffers that followed. `syn/config.mk` now spaces the macros 6 um apart on their pin sides at 30% utilization, which has not yet been tried on `bry_reorder`. `bry_axi_mgr` is the only unit run with these settings, and its detailed routing was killed for memory at 15.1 GB with other builds beside it. `bry_lsm` has not been rerun with the present settings. `bry_axi_sub`, `bry_pack`, `bry_replay` and the parts of `bry_protect` and `bry_unpack` have not been laid out. Routing `bry_axi_mgr` took over 15 GB at 45,158 cells, more than the usual 18 GB for 60,000 cells suggests, so the largest parts need the machine to themselves. |
 | Synthesis limits | The netlist is not buffered before placement, so it has 421 slew and 96 capacitance violations, and hold at the fast corner is negative (-30 ps) on paths from input ports into macro write pins, which layout repairs. `make synth` took 62 minutes on a loaded machine. |
-| Unpack rule check | If a peer broke the one-header-per-channel-per-row rule, `bry_unpack` would merge the two slots. Only the bound checker detects this, and the design does not count it as a protocol error. |
-| Loss tests | Every loss test loses flits in the B to A direction only. |
-| DR18 | The quiet time after reset is covered by the Murphi link model only. No directed test exists. |
-| CI time | `.ci/run` takes longer than the half hour aimed at, mostly in the mutant builds. |
+| CI time | `.ci/run` took ITEM_CI_TIME on a clean clone, against the half hour aimed at. Most of it goes to the two regression simulators, built one after the other, the 96 runs of `reorder_unit` and one simulator build for each of the 28 mutant rows. |
+| Retrain during a NAK resend | After a retrain, one slot of the interrupted NAK resend can go out before the full resend starts. With the resend check `check_runs` on, `retrain_during_replay` fails on it at cycle 2,700 (flit 528 resent while 508, the oldest held flit, waits for the full resend). The far side takes or drops the flit, so nothing is lost, but the interface specification says that a retrain replaces a running resend. Ending the resend when the link leaves RUN removes it, but then `link_fail_partial` no longer reaches its part-accepted write, so the RTL keeps the resend until that test is rebuilt (next entry), and `retrain_during_replay` runs without `check_runs`. |
+| `link_fail_partial` precondition | The test needs a write whose W burst is stalled half-accepted on both sides when the link fails. It reaches that at seed 1, its regression seed, but not at seeds 2, 3 and 4, where one side has no such write and the test fails. The condition depends on the timing of the traffic, not on a construction. |
+| Catch-up resends | In `drop_catch_up` the sender resent 279 flits where 130 were needed (129 sequence numbers NAK'd), because NAKs still on their way when a range resend ends are acted on again. The resend rules allow this, and about 150 flit slots are lost per catch-up. The spoiled flit's 466-cycle recovery is close to its limit of 474. |
+| Replay protocol error | A NAK or ack that the sender cannot match fails the link, as the architecture states, but no test injects one. The malformed-flit tests cover the same failure path from `bry_unpack`. |
+| Malformed-flit tests | `proto_rsvd_tag` and `proto_tag_twice` inject AR duplicates in row 0 only. Duplicates of AW or B, in row 1, and a malformed flit followed at once by another flit are checked by the bound checker but not reached by a test. |
+| Resend run check | `check_runs` checks a run that could be either a NAK resend or a full resend only loosely, and checks NAK runs for skipped flits but not for stopping early. |
+| Assertion error limit | A failing concurrent assertion ends the run at Verilator's default error limit of one, which fails the test. With a raised limit a test can still print PASS, because its verdict does not count assertion failures. |
 | Verilator `$past` | In a bound checker, `$past` of a combinational net returned stale values with Verilator 5.052, so the checkers keep their own history in flops. |
