@@ -12,9 +12,8 @@ contain. It then drew 15 lines of each kind once with shuf from a fixed random s
 first matching operator's result as the new text. draw.py leaves the test column empty. The column names
 the test that is expected to catch the row. It was filled in before the first run. For M05 and M13 the first
 choice (rand_traffic 1 and rand_traffic 5) let the mutant survive, and the column now names an existing test
-that was seen to catch it. M05 later survived rand_traffic 2 once the AXI control fields were reset and
-the output registers loaded only on a transfer, which changed that test's traffic, and the column now names
-queue_full, which takes the B credit pool to zero and catches it through the credit checker. M03 survived rand_traffic 5, and M27 survived rand_traffic 5 and then
+that was seen to catch it. M05 later survived rand_traffic 2 in a CI run after changes to the RTL and the testbench (the cause
+was not traced), and the column now names queue_full, which takes the B credit pool to zero and catches it through the credit checker. M03 survived rand_traffic 5, and M27 survived rand_traffic 5 and then
 one_side_retrain, because no test built the case that each one breaks. Their column now names a test
 written for each (full_resend_overtake and full_resend_held), which also turns on the channel model's check
 of every resend run. The other columns of a row are never edited, except that the line number follows the
