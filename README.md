@@ -118,9 +118,9 @@ row says otherwise, the replay and reorder depths are the default 256.
 | Cover points | every point hit | 102 of 103 hit, 1 excluded with its reason in `dv/coverage.vlt` (`c_b_full`, unreachable) | `make coverage` |
 | Mutants | every row killed or waived, at most two waived | 30 rows: the 28 rows of `dv/mutants/ci.list` killed, M21 and M25 waived | `make mutants` |
 | Murphi models | pass, under 5 minutes each | 4 runs pass, 7 s to 122 s | `make model` |
-| Synthesis, slow corner (WC), 3.125 ns | no negative slack | worst setup slack +223.0 ps (W staging macro enable in `bry_axi_sub`), TNS 0. `bry_unpack` +1,319.5 ps, `bry_reorder` +1,110.9 ps | `make synth` |
-| Hold at the fast corner (BC), before buffering | checked | -30.0 ps, TNS -65,280 ps, only on paths from `m_axi_rdata` and `s_axi_wdata` into staging macro write pins, repaired by hold buffering in layout. Every other unit +1.8 ps or more | `make synth` |
-| Cells and area after synthesis | none stated | 571,647 cells, 163,981 um^2 | `make synth` |
+| Synthesis, slow corner (WC), 3.125 ns | no negative slack | worst setup slack +223.0 ps (W staging macro enable in `bry_axi_sub`), TNS 0. `bry_axi_mgr` +362.4 ps, `bry_replay` +787.0 ps, `bry_unpack` +1,318.3 ps, `bry_reorder` +1,110.5 ps | `make synth` |
+| Hold at the fast corner (BC), before buffering | checked | -30.0 ps, TNS -65,280 ps, only on paths from `m_axi_rdata`, `s_axi_wdata` and `s_axi_wstrb` into staging macro write pins (2,176 endpoints), left to the hold repair of layout, which no signed-off run has shown yet. Every other unit +1.8 ps or more | `make synth` |
+| Cells and area after synthesis | none stated | 571,168 cells, 163,952 um^2 | `make synth` |
 | Macros | every array over 4,096 bits | 8 fakeram7_256x256, 206 fakeregfile_128x64, 34 fakeregfile_64x64 | `make synth` |
 | Handshake proofs of `bry_axi_sub`, `bry_axi_mgr` | pass | pass: handshake and ordering properties unbounded (abc pdr, 150 s and 84 s), RLAST bounded at depth 13 (470 s) and WLAST at depth 20 (895 s on a loaded machine) | `make formal PROOF=axi_sub_handshake`, `make formal PROOF=axi_mgr_handshake` |
 | `seq_order` proof | exactly-once, in-order delivery, unbounded or two wraps deep | pass: unbounded by k-induction (smtbmc yices, induction length 10) at reorder depths 4 (1,640 s) and 2 (490 s), bounded at depth 31, covers reach a lost flit's release and the drop path | `make formal PROOF=seq_order` |
@@ -162,7 +162,7 @@ a feature not yet complete.
 | Mutants M21, M25 | Waived in `dv/mutants/known.list` as equivalent by reasoning (reset values that no output can observe). Neither was proved with eqy or mcy. |
 | Gate-level reset check | `make gls` fails its check that every control output is known after reset. 21 outputs of each instance stay X until their first transfer: `s_axi_bresp`, `s_axi_rresp`, `s_axi_rlast`, the `m_axi` AW and AR fields other than address and ID (`len`, `size`, `burst`, `lock`, `cache`, `prot`, `qos`, `region`), `m_axi_wstrb` and `m_axi_wlast`. They come from payload registers and a RAM read that are not reset, and each is qualified by its VALID, which is known. The gate-level run used the netlist of the RTL before the whole-flit receive path and took about 40 minutes. |
 | Layout | Only `bry_lsm` passes. `bry_reorder` failed in clock tree synthesis: at a 2 um macro halo no placement row was left between its 62 macros, the clock and hold buffers of the macro pins were placed up to 110 um away, the macro clock skew reached 364 ps, and detailed placement could not legalize the 6,329 hold buffers that followed. `syn/config.mk` now spaces the macros 6 um apart on their pin sides at 30% utilization, which has not yet been tried on `bry_reorder`. `bry_axi_mgr` is the only unit run with these settings, and its detailed routing was killed for memory at 15.1 GB with other builds beside it. `bry_lsm` has not been rerun with the present settings. `bry_axi_sub`, `bry_pack`, `bry_replay` and the parts of `bry_protect` and `bry_unpack` have not been laid out. Routing `bry_axi_mgr` took over 15 GB at 45,158 cells, more than the usual 18 GB for 60,000 cells suggests, so the largest parts need the machine to themselves. |
-| Synthesis limits | The netlist is not buffered before placement, so it has 421 slew and 96 capacitance violations, and hold at the fast corner is negative (-30 ps) on paths from input ports into macro write pins, which layout repairs. `make synth` took 62 minutes on a loaded machine. |
+| Synthesis limits | The netlist is not buffered before placement, so it has 421 slew and 95 capacitance violations, and hold at the fast corner is negative (-30 ps) on paths from input ports into macro write pins, which is left to layout. In the `bry_axi_mgr` layout the flow inserted 1,555 hold buffers and estimated +30.7 ps of hold slack after global route, but that run did not finish. `make synth` took about 53 minutes beside other builds. |
 | CI time | `.ci/run` took ITEM_CI_TIME on a clean clone, against the half hour aimed at. Most of it goes to the two regression simulators, built one after the other, the 96 runs of `reorder_unit` and one simulator build for each of the 28 mutant rows. |
 | Retrain during a NAK resend | After a retrain, one slot of the interrupted NAK resend can go out before the full resend starts. With the resend check `check_runs` on, `retrain_during_replay` fails on it at cycle 2,700 (flit 528 resent while 508, the oldest held flit, waits for the full resend). The far side takes or drops the flit, so nothing is lost, but the interface specification says that a retrain replaces a running resend. Ending the resend when the link leaves RUN removes it, but then `link_fail_partial` no longer reaches its part-accepted write, so the RTL keeps the resend until that test is rebuilt (next entry), and `retrain_during_replay` runs without `check_runs`. |
 | `link_fail_partial` precondition | The test needs a write whose W burst is stalled half-accepted on both sides when the link fails. It reaches that at seed 1, its regression seed, but not at seeds 2, 3 and 4, where one side has no such write and the test fails. The condition depends on the timing of the traffic, not on a construction. |
