@@ -124,7 +124,8 @@ row says otherwise, the replay and reorder depths are the default 256.
 | Macros | every array over 4,096 bits | 8 fakeram7_256x256, 206 fakeregfile_128x64, 34 fakeregfile_64x64 | `make synth` |
 | Handshake proofs of `bry_axi_sub`, `bry_axi_mgr` | pass | pass: handshake and ordering properties unbounded (abc pdr, 150 s and 84 s), RLAST bounded at depth 13 (470 s) and WLAST at depth 20 (895 s on a loaded machine) | `make formal PROOF=axi_sub_handshake`, `make formal PROOF=axi_mgr_handshake` |
 | `seq_order` proof | exactly-once, in-order delivery, unbounded or two wraps deep | pass: unbounded by k-induction (smtbmc yices, induction length 10) at reorder depths 4 (1,640 s) and 2 (490 s), bounded at depth 31, covers reach a lost flit's release and the drop path | `make formal PROOF=seq_order` |
-| Gate-level bring-up and reads | pass | pass: both instances reach `LINK_UP`, 64 of 64 R beats match (netlist of the RTL before the whole-flit receive path) | `make synth`, then `make gls` |
+| Gate-level bring-up and reads | pass | pass: both instances reach `LINK_UP` after about 1,080 cycles, 64 of 64 R beats match | `make synth`, then `make gls` |
+| Gate-level control outputs after reset, from X | every control output known | pass: 36 control outputs of each instance known in the 8 cycles after reset (the READY and VALID outputs, the AXI response and request control fields, `apb_pready`, `apb_pslverr`, `phy_train_req`, `phy_tx_valid`, `phy_tx_sos`) | `make gls` |
 | Layout of `bry_lsm` at 320 MHz | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, setup WNS +1,132.2 ps at WC (TNS 0), hold +7.0 ps at WC and +10.1 ps at BC, 13,811 cells, 1 h 05 min, peak 4.7 GB. Run with a 2 um macro halo and 40% utilization, before the present settings | `make pnr UNIT=bry_lsm` |
 | Layout of `bry_reorder` at 320 MHz | routed, no DRC, no negative slack at WC and BC | not routed: the flow stopped in clock tree synthesis, when detailed placement could not legalize 6,329 hold buffers. Run with a 2 um macro halo and 40% utilization | `make pnr UNIT=bry_reorder` |
 | Layout of `bry_axi_mgr` at 320 MHz | routed, no DRC, no negative slack at WC and BC | not finished: clock tree and global route passed (45,158 cells, 16 macros, no overflow), and detailed routing was stopped by the kernel's out-of-memory killer at 15.1 GB, 80% through its first pass with 5,690 violations, while other builds ran beside it | `make pnr UNIT=bry_axi_mgr` |
@@ -160,7 +161,6 @@ a feature not yet complete.
 | `seq_order` run time | The proof passes, but its task at reorder depth 4 took 1,640 s on a loaded machine against the ten minutes allowed, and the task at depth 2 has been run with sby alone, not yet inside one `make formal` run. The bounded tasks take close to their 600 s limit under load. `make formal` is not part of CI. |
 | `credit_bound`, `resp_bound` proofs | Fail. The link harness has to run `bry_pack` and `bry_unpack` at full width, because their message layout fixes the slot at 128 bits, and sby's model preparation does not finish. The bound checkers `bry_link_credit_sva` and `bry_link_order_sva` check credits against far occupancy and delivery order in every top-level test. There is no concurrent checker for the response bound. `make formal` is not part of CI. |
 | Mutants M21, M25 | Waived in `dv/mutants/known.list` as equivalent by reasoning (reset values that no output can observe). Neither was proved with eqy or mcy. |
-| Gate-level reset check | `make gls` fails its check that every control output is known after reset. 21 outputs of each instance stay X until their first transfer: `s_axi_bresp`, `s_axi_rresp`, `s_axi_rlast`, the `m_axi` AW and AR fields other than address and ID (`len`, `size`, `burst`, `lock`, `cache`, `prot`, `qos`, `region`), `m_axi_wstrb` and `m_axi_wlast`. They come from payload registers and a RAM read that are not reset, and each is qualified by its VALID, which is known. The gate-level run used the netlist of the RTL before the whole-flit receive path and took about 40 minutes. |
 | Layout | Only `bry_lsm` passes. `bry_reorder` failed in clock tree synthesis: at a 2 um macro halo no placement row was left between its 62 macros, the clock and hold buffers of the macro pins were placed up to 110 um away, the macro clock skew reached 364 ps, and detailed placement could not legalize the 6,329 hold buffers that followed. `syn/config.mk` now spaces the macros 6 um apart on their pin sides at 30% utilization, which has not yet been tried on `bry_reorder`. `bry_axi_mgr` is the only unit run with these settings, and its detailed routing was killed for memory at 15.1 GB with other builds beside it. `bry_lsm` has not been rerun with the present settings. `bry_axi_sub`, `bry_pack`, `bry_replay` and the parts of `bry_protect` and `bry_unpack` have not been laid out. Routing `bry_axi_mgr` took over 15 GB at 45,158 cells, more than the usual 18 GB for 60,000 cells suggests, so the largest parts need the machine to themselves. |
 | Synthesis limits | The netlist is not buffered before placement, so it has 421 slew and 95 capacitance violations, and hold at the fast corner is negative (-30 ps) on paths from input ports into macro write pins, which is left to layout. In the `bry_axi_mgr` layout the flow inserted 1,555 hold buffers and estimated +30.7 ps of hold slack after global route, but that run did not finish. `make synth` took about 53 minutes beside other builds. |
 | CI time | `.ci/run` took ITEM_CI_TIME on a clean clone, against the half hour aimed at. Most of it goes to the two regression simulators, built one after the other, the 96 runs of `reorder_unit` and one simulator build for each of the 28 mutant rows. |
