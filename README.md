@@ -163,7 +163,7 @@ a feature not yet complete.
 | Mutants M21, M25 | Waived in `dv/mutants/known.list` as equivalent by reasoning (reset values that no output can observe). Neither was proved with eqy or mcy. |
 | Layout | Only `bry_lsm` passes. `bry_reorder` failed in clock tree synthesis: at a 2 um macro halo no placement row was left between its 62 macros, the clock and hold buffers of the macro pins were placed up to 110 um away, the macro clock skew reached 364 ps, and detailed placement could not legalize the 6,329 hold buffers that followed. `syn/config.mk` now spaces the macros 6 um apart on their pin sides at 30% utilization, which has not yet been tried on `bry_reorder`. `bry_axi_mgr` is the only unit run with these settings, and its detailed routing was killed for memory at 15.1 GB with other builds beside it. `bry_lsm` has not been rerun with the present settings. `bry_axi_sub`, `bry_pack`, `bry_replay` and the parts of `bry_protect` and `bry_unpack` have not been laid out. Routing `bry_axi_mgr` took over 15 GB at 45,158 cells, more than the usual 18 GB for 60,000 cells suggests, so the largest parts need the machine to themselves. |
 | Synthesis limits | The netlist is not buffered before placement, so it has 421 slew and 95 capacitance violations, and hold at the fast corner is negative (-30 ps) on paths from input ports into macro write pins, which is left to layout. In the `bry_axi_mgr` layout the flow inserted 1,555 hold buffers and estimated +30.7 ps of hold slack after global route, but that run did not finish. `make synth` took about 53 minutes beside other builds. |
-| CI time | `.ci/run` took ITEM_CI_TIME on a clean clone, against the half hour aimed at. Most of it goes to the two regression simulators, built one after the other, the 96 runs of `reorder_unit` and one simulator build for each of the 28 mutant rows. |
+| CI time | `.ci/run` took 46 minutes (2,752 s) on a clean clone with an empty HOME, against the half hour aimed at. Most of it goes to the two regression simulators, built one after the other, the 96 runs of `reorder_unit` and one simulator build for each of the 28 mutant rows. |
 | Retrain during a NAK resend | After a retrain, one slot of the interrupted NAK resend can go out before the full resend starts. With the resend check `check_runs` on, `retrain_during_replay` fails on it at cycle 2,700 (flit 528 resent while 508, the oldest held flit, waits for the full resend). The far side takes or drops the flit, so nothing is lost, but the interface specification says that a retrain replaces a running resend. Ending the resend when the link leaves RUN removes it, but then `link_fail_partial` no longer reaches its part-accepted write, so the RTL keeps the resend until that test is rebuilt (next entry), and `retrain_during_replay` runs without `check_runs`. |
 | `link_fail_partial` precondition | The test needs a write whose W burst is stalled half-accepted on both sides when the link fails. It reaches that at seed 1, its regression seed, but not at seeds 2, 3 and 4, where one side has no such write and the test fails. The condition depends on the timing of the traffic, not on a construction. |
 | Catch-up resends | In `drop_catch_up` the sender resent 279 flits where 130 were needed (129 sequence numbers NAK'd), because NAKs still on their way when a range resend ends are acted on again. The resend rules allow this, and about 150 flit slots are lost per catch-up. The spoiled flit's 466-cycle recovery is close to its limit of 474. |
