@@ -14,19 +14,7 @@ fail() {
   exit 1
 }
 
-# Map the fields after byte_err to the simulator folder that make test used
-tb_folder() {
-  local field depth= reorder=
-  for field in "$@"; do
-    case "$field" in
-      known) ;;
-      DEPTH=[0-9]*) depth=${field#DEPTH=} ;;
-      REORDER_DEPTH=[0-9]*) reorder=${field#REORDER_DEPTH=} ;;
-      *) return 1 ;;
-    esac
-  done
-  echo "$build/tb${depth:+_d$depth}${reorder:+_r$reorder}"
-}
+source dv/list_fields.sh
 
 # Refuse a simulator built without coverage
 check_sim() {
@@ -45,9 +33,10 @@ missing=0
 while read -r name kind seed flit_err byte_err fields; do
   case "$name" in '' | \#*) continue ;; esac
   # shellcheck disable=SC2086
-  if [ -z "$byte_err" ] || ! tb=$(tb_folder $fields); then
+  if [ -z "$byte_err" ] || ! list_fields $fields; then
     fail "unparsed line in $list: $name $kind $seed $flit_err $byte_err $fields"
   fi
+  tb=$build/tb$line_config
   if [ -n "$only" ] && [[ " $only " != *" $name "* ]]; then
     continue
   fi

@@ -19,25 +19,7 @@ jobs=${REGRESS_JOBS:-4}
 list=${REGRESS_LIST:-dv/tests/regress.list}
 mkdir -p "$build/logs"
 
-# Read the fields after byte_err: known, DEPTH=N and REORDER_DEPTH=N
-line_status=
-line_build=
-parse_fields() {
-  local field depth= reorder=
-  line_status=
-  for field in "$@"; do
-    case "$field" in
-      known) line_status=known ;;
-      DEPTH=[0-9]*) depth=${field#DEPTH=} ;;
-      REORDER_DEPTH=[0-9]*) reorder=${field#REORDER_DEPTH=} ;;
-      *) return 1 ;;
-    esac
-  done
-  line_build=$build
-  if [ -n "$depth$reorder" ]; then
-    line_build=$build_root/tb${depth:+_d$depth}${reorder:+_r$reorder}
-  fi
-}
+source dv/list_fields.sh
 
 # Run one test into its own log and record its exit code
 run_one() {
@@ -82,10 +64,12 @@ entries=()
 while read -r name kind seed flit_err byte_err fields; do
   case "$name" in ''|\#*) continue ;; esac
   # shellcheck disable=SC2086
-  if [ -z "$byte_err" ] || ! parse_fields $fields; then
+  if [ -z "$byte_err" ] || ! list_fields $fields; then
     echo "regress: unparsed line in $list: $name $kind $seed $flit_err $byte_err $fields"
     exit 1
   fi
+  line_build=$build
+  [ -z "$line_config" ] || line_build=$build_root/tb$line_config
   if [ "$line_build" != "$build" ] && [ ! -x "$line_build/Vbry_tb_top" ]; then
     echo "regress: no simulator at $line_build for $name, run make test without TEST to build it"
     exit 1
