@@ -299,6 +299,103 @@ module bry_phy_channel #(
     return value;
   endfunction
 
+  // Forged headers for the protocol error tests
+  //
+  // Once armed, the next RUN flit that is neither spoiled nor dropped takes forge_value in the
+  // header bits under forge_mask. Its CRC and RS parity are changed to match, so the far side
+  // takes it as a good flit. Both codes are linear, so the change is the code of the header
+  // difference alone: the CRC of the difference xor the CRC of zeros, then the RS parity of the
+  // whole difference, CRC bytes included.
+  localparam int FlitBytes = 256;
+  localparam int HalfBytes = 128;
+  localparam int HeaderBytes = 6;
+  localparam int CrcOffset = 246;
+  localparam int Codewords = 3;
+  localparam logic [7:0] GfReduce = 8'h1D;
+  localparam logic [31:0] CrcPoly = 32'hEDB8_8320;
+
+  // Generator x^2 + 3x + 2, from the roots alpha^0 and alpha^1
+  localparam logic [7:0] RsG1 = 8'd3;
+  localparam logic [7:0] RsG0 = 8'd2;
+
+  bit forge_armed = 0;
+  logic [47:0] forge_mask = '0;
+  logic [47:0] forge_value = '0;
+  logic [47:0] forged_header = '0;
+  logic [47:0] forged_original = '0;
+  longint forged_at = -1;
+  bit forge_active = 0;
+  logic [7:0] forge_delta[FlitBytes];
+
+  function automatic logic [7:0] gf_mul(logic [7:0] a, logic [7:0] b);
+    logic [7:0] product;
+    product = '0;
+    for (int i = 0; i < 8; i++) begin
+      if (b[i]) product ^= a;
+      a = a[7] ? ((a << 1) ^ GfReduce) : (a << 1);
+    end
+    return product;
+  endfunction
+
+  // CRC-32 of the first count bytes of the delta
+  function automatic logic [31:0] delta_crc(int count, bit zeros);
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    for (int i = 0; i < count; i++) begin
+      crc ^= zeros ? 32'd0 : 32'(forge_delta[i]);
+      for (int k = 0; k < 8; k++) crc = crc[0] ? ((crc >> 1) ^ CrcPoly) : (crc >> 1);
+    end
+    return ~crc;
+  endfunction
+
+  // Fill the CRC and parity bytes of the delta from its header bytes
+  function automatic void seal_delta();
+    logic [31:0] crc;
+    logic [7:0] feedback;
+    logic [7:0] high;
+    logic [7:0] low;
+    int length;
+    crc = delta_crc(CrcOffset, 0) ^ delta_crc(CrcOffset, 1);
+    for (int k = 0; k < 4; k++) forge_delta[CrcOffset+k] = crc[8*k+:8];
+    for (int c = 0; c < Codewords; c++) begin
+      length = (FlitBytes - c + Codewords - 1) / Codewords;
+      high = '0;
+      low = '0;
+      for (int k = 0; k < length - 2; k++) begin
+        feedback = forge_delta[c+Codewords*k] ^ high;
+        high = low ^ gf_mul(feedback, RsG1);
+        low = gf_mul(feedback, RsG0);
+      end
+      forge_delta[c+Codewords*(length-2)] = high;
+      forge_delta[c+Codewords*(length-1)] = low;
+    end
+  endfunction
+
+  // Replace the armed fields of this header and prepare the delta of its flit
+  function automatic void forge_header(inout logic [47:0] header);
+    logic [47:0] changed;
+    changed = (header & ~forge_mask) | (forge_value & forge_mask);
+    for (int i = 0; i < FlitBytes; i++) forge_delta[i] = '0;
+    for (int k = 0; k < HeaderBytes; k++) forge_delta[k] = header[8*k+:8] ^ changed[8*k+:8];
+    seal_delta();
+    forged_original = header;
+    forged_header = changed;
+    forged_at = cycle;
+    forge_armed = 0;
+    forge_active = 1;
+    header = changed;
+    $display("%0d %s: forged header %012h in place of %012h", cycle, Name, changed,
+             forged_original);
+  endfunction
+
+  function automatic logic [1023:0] forge_half(logic [1023:0] data, bit which_half);
+    if (!forge_active) return data;
+    for (int b = 0; b < HalfBytes; b++) begin
+      data[wire_bit(b)+:8] ^= forge_delta[HalfBytes*which_half+b];
+    end
+    return data;
+  endfunction
+
   // Ack loop: a sequenced flit is covered by ack, or by everything below nak_seq
   function automatic void observe_ack(logic [47:0] header);
     int covered;
@@ -839,6 +936,7 @@ module bry_phy_channel #(
     header = '0;
     if (!tx_valid) begin
       aligned = 0;
+      forge_active = 0;
     end else begin
       if (tx_sos) begin
         aligned = 1;
@@ -922,6 +1020,11 @@ module bry_phy_channel #(
         end
         if (byte_err > 0 && $urandom_range(byte_err - 1) == 0) add_byte_error();
 
+        // Forge the armed header fields
+        if (forge_armed && header[2:1] == StateRun && !flit_spoiled && !flit_dropped) begin
+          forge_header(header);
+        end
+
         // Record losses and the deliveries that repair them
         if (flit_data) begin
           if (flit_spoiled || flit_dropped) note_loss(flit_seq, cycle);
@@ -954,8 +1057,9 @@ module bry_phy_channel #(
           capturing   = 0;
           capture_seq = -1;
         end
-        data = apply_flips(tx_data, half);
-        if (dump_fd != 0 && !flit_dropped) dump_half(tx_data, data, half);
+        data = apply_flips(forge_half(tx_data, half), half);
+        if (dump_fd != 0 && !flit_dropped) dump_half(forge_half(tx_data, half), data, half);
+        if (half) forge_active = 0;
       end
     end
 
