@@ -456,6 +456,27 @@ of 192 cycles plus 24, which is 216 cycles.
    * - ``proto_tag_twice``
      - 1
      - As ``proto_rsvd_tag``, with two AR headers in one row
+   * - ``proto_aw_twice``, ``proto_b_twice``
+     - 1
+     - As ``proto_tag_twice``, with two AW headers or two B responses in one
+       row. No injected B response (IDs 0xB0 to 0xBF) reaches B's ``s_axi``.
+   * - ``proto_row1_twice``
+     - 1
+     - As ``proto_tag_twice``, with the two AR headers in row 1 (slots 9 and
+       14)
+   * - ``proto_next_flit``
+     - 1
+     - A good flit with AR, AW and AR headers follows the malformed flit in the
+       next flit slot. B releases it before the clear and drops it too.
+   * - ``proto_bad_ack``, ``proto_bad_nak``, ``proto_nak_unheld``
+     - 1
+     - The PHY channel model rewrites the ack or NAK field of one header from A
+       to B and reseals its CRC and RS parity, while reads flow both ways. The
+       ack runs 128 past anything B has sent, the NAK names a sequence B never
+       sent, or a flit that A has already acknowledged. B clears within 15
+       cycles of the header, reaches FAILED, counts one protocol error and one
+       link failure, completes its open transactions with SLVERR, and a new
+       session runs after the link is trained again.
 
 Coverage
 --------

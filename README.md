@@ -167,8 +167,6 @@ a feature not yet complete.
 | Retrain during a NAK resend | After a retrain, one slot of the interrupted NAK resend can go out before the full resend starts. With the resend check `check_runs` on, `retrain_during_replay` fails on it at cycle 2,700 (flit 528 resent while 508, the oldest held flit, waits for the full resend). The far side takes or drops the flit, so nothing is lost, but the interface specification says that a retrain replaces a running resend. Ending the resend when the link leaves RUN removes it, but then `link_fail_partial` no longer reaches its part-accepted write, so the RTL keeps the resend until that test is rebuilt (next entry), and `retrain_during_replay` runs without `check_runs`. |
 | `link_fail_partial` precondition | The test needs a write whose W burst is stalled half-accepted on both sides when the link fails. It reaches that at seed 1, its regression seed, but not at seeds 2, 3 and 4, where one side has no such write and the test fails. The condition depends on the timing of the traffic, not on a construction. |
 | Catch-up resends | In `drop_catch_up` the sender resent 279 flits where 130 were needed (129 sequence numbers NAK'd), because NAKs still on their way when a range resend ends are acted on again. The resend rules allow this, and about 150 flit slots are lost per catch-up. The spoiled flit's 466-cycle recovery is close to its limit of 474. |
-| Replay protocol error | A NAK or ack that the sender cannot match fails the link, as the architecture states, but no test injects one. The malformed-flit tests cover the same failure path from `bry_unpack`. |
-| Malformed-flit tests | `proto_rsvd_tag` and `proto_tag_twice` inject AR duplicates in row 0 only. Duplicates of AW or B, in row 1, and a malformed flit followed at once by another flit are checked by the bound checker but not reached by a test. |
 | Resend run check | `check_runs` checks a run that could be either a NAK resend or a full resend only loosely, and checks NAK runs for skipped flits but not for stopping early. |
 | Assertion error limit | A failing concurrent assertion ends the run at Verilator's default error limit of one, which fails the test. With a raised limit a test can still print PASS, because its verdict does not count assertion failures. |
 | Verilator `$past` | In a bound checker, `$past` of a combinational net returned stale values with Verilator 5.052, so the checkers keep their own history in flops. |
