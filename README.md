@@ -91,6 +91,7 @@ are installed into `build/venv` by the Makefile.
 | `make synth` | ASAP7 synthesis, setup timing at the slow corner and hold timing at the fast corner |
 | `make gls` | Gate-level simulation of the synthesized netlist in Icarus, outside CI |
 | `make pnr UNIT=bry_lsm` | Layout of one unit through the OpenROAD flow, outside CI |
+| `dv/sweep.sh build/tb LIST OUT` | Seed sweep of top-level tests from a job list, two at a time, with one result line per run |
 
 ## Results
 
