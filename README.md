@@ -106,7 +106,9 @@ row says otherwise, the replay and reorder depths are the default 256.
 | `replay_storm`, share of the error-free figure | at least 97%, 0 lost, duplicated or reordered | 100.4% (116.87 B/cycle), 0, 0, 0 | `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100` |
 | `replay_storm`, further seeds | at least 97% | 99.9% at seed 12, 99.9% at seed 13, 0 lost, duplicated or reordered | `make test TEST=replay_storm SEED=12 FLIT_ERR=1000 BYTE_ERR=100`, `SEED=13` |
 | `replay_storm` at depths of 128 | at least 97% | 96.2% at seed 11 (a miss), 98.2% at seed 12, 99.0% at seed 13, 0 lost, duplicated or reordered | `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100 DEPTH=128`, seeds 12 and 13 |
-| `replay_storm` with 4-beat reads | stated limit, no target | 93.4% (108.66 against 116.36 B/cycle) | `make test TEST=replay_storm_4beat SEED=11 FLIT_ERR=1000 BYTE_ERR=100` |
+| `replay_storm` at a reorder depth of 128, replay depth 256 | at least 97% | 92.4% to 99.0% at seeds 14 to 20, below 97% at seeds 15 to 19 (a miss), 0 lost, duplicated or reordered | `dv/sweep.sh` with `replay_storm` seeds 14 to 20 on the `REORDER_DEPTH=128` simulator |
+| `replay_storm` with 4-beat reads | stated limit, no target | 93.4% (108.66 against 116.36 B/cycle) at seed 11, 85.6% to 92.5% at seeds 12 to 20 | `make test TEST=replay_storm_4beat SEED=11 FLIT_ERR=1000 BYTE_ERR=100`, `dv/sweep.sh` for seeds 12 to 20 |
+| Seed sweep, default depths | every run passes | 212 of 212 runs pass with the resend check on: `rand_traffic` seeds 3 to 40 at three error rates, `mix_bidir` 2 to 10, `replay_storm` 14 to 30 (97.6% to 101.0%), `replay_storm_4beat` 12 to 20, and nine loss and retrain tests at seeds 2 to 8 | `dv/sweep.sh` |
 | In-order release delay of one lost flit | at most 192 + 24 = 216 cycles | 210 cycles at the R port (208 on the wire) | `make test TEST=lost_flit SEED=1` |
 | Two losses 20 and 60 flits apart | nothing lost, duplicated or reordered | pass, release held 414 cycles, longest R gap 211 cycles | `make test TEST=double_loss SEED=1`, `SEED=2` |
 | Corrupted resend, recovery | at most 216 + `NAK_HOLDOFF` + 2 = 474 cycles | 466 cycles | `make test TEST=resend_corrupt SEED=1` |
@@ -167,6 +169,7 @@ a feature not yet complete.
 | CI time | `.ci/run` took 46 minutes (2,752 s) on a clean clone with an empty HOME, against the half hour aimed at. Most of it goes to the two regression simulators, built one after the other, the 96 runs of `reorder_unit` and one simulator build for each of the 28 mutant rows. |
 | Retrain during a NAK resend | After a retrain, one slot of the interrupted NAK resend can go out before the full resend starts. With the resend check `check_runs` on, `retrain_during_replay` fails on it at cycle 2,700 (flit 528 resent while 508, the oldest held flit, waits for the full resend). The far side takes or drops the flit, so nothing is lost, but the interface specification says that a retrain replaces a running resend. Ending the resend when the link leaves RUN removes it, but then `link_fail_partial` no longer reaches its part-accepted write, so the RTL keeps the resend until that test is rebuilt (next entry), and `retrain_during_replay` runs without `check_runs`. |
 | `link_fail_partial` precondition | The test needs a write whose W burst is stalled half-accepted on both sides when the link fails. It reaches that at seed 1, its regression seed, but not at seeds 2, 3 and 4, where one side has no such write and the test fails. The condition depends on the timing of the traffic, not on a construction. |
+| `replay_storm` at a reorder depth of 128 | With the send window of 256 against a reorder buffer of 128, the receiver drops flits that arrive too far ahead (97 to 364 a run) and asks for them again, and the efficiency falls below 97% at five of seven seeds. Both depths default to 256, where every seed run reaches the target. |
 | Catch-up resends | In `drop_catch_up` the sender resent 279 flits where 130 were needed (129 sequence numbers NAK'd), because NAKs still on their way when a range resend ends are acted on again. The resend rules allow this, and about 150 flit slots are lost per catch-up. The spoiled flit's 466-cycle recovery is close to its limit of 474. |
 | Resend run check | `check_runs` checks a run that could be either a NAK resend or a full resend only loosely, and checks NAK runs for skipped flits but not for stopping early. |
 | Assertion error limit | A failing concurrent assertion ends the run at Verilator's default error limit of one, which fails the test. With a raised limit a test can still print PASS, because its verdict does not count assertion failures. |
