@@ -170,6 +170,8 @@ a feature not yet complete.
 | Retrain during a NAK resend | After a retrain, one slot of the interrupted NAK resend can go out before the full resend starts. With the resend check `check_runs` on, `retrain_during_replay` fails on it at cycle 2,700 (flit 528 resent while 508, the oldest held flit, waits for the full resend). The far side takes or drops the flit, so nothing is lost, but the interface specification says that a retrain replaces a running resend. Ending the resend when the link leaves RUN removes it, but then `link_fail_partial` no longer reaches its part-accepted write, so the RTL keeps the resend until that test is rebuilt (next entry), and `retrain_during_replay` runs without `check_runs`. |
 | `link_fail_partial` precondition | The test needs a write whose W burst is stalled half-accepted on both sides when the link fails. It reaches that at seed 1, its regression seed, but not at seeds 2, 3 and 4, where one side has no such write and the test fails. The condition depends on the timing of the traffic, not on a construction. |
 | `replay_storm` at a reorder depth of 128 | With the send window of 256 against a reorder buffer of 128, the receiver drops flits that arrive too far ahead (97 to 364 a run) and asks for them again, and the efficiency falls below 97% at five of seven seeds. Both depths default to 256, where every seed run reaches the target. |
+| Seed dependence of the loss tests | `lost_flit`, `resend_corrupt`, `two_lost`, `range_nak_wrap` and `loss_ab` place their losses by construction, so a seed moves only the link-up time by a few cycles, and seeds 2 to 8 of the sweep gave the same figures. `double_loss` alternates between losses 20 and 60 flits apart. |
+| `replay_storm` measurement noise | The error-free reference is 116.36 B/cycle at every seed, yet the storm figure exceeds 100% at 9 of 17 sweep seeds, so the 20,000-cycle window carries a few points of noise. Seed 21 passes at 97.6%. |
 | Catch-up resends | In `drop_catch_up` the sender resent 279 flits where 130 were needed (129 sequence numbers NAK'd), because NAKs still on their way when a range resend ends are acted on again. The resend rules allow this, and about 150 flit slots are lost per catch-up. The spoiled flit's 466-cycle recovery is close to its limit of 474. |
 | Resend run check | `check_runs` checks a run that could be either a NAK resend or a full resend only loosely, and checks NAK runs for skipped flits but not for stopping early. |
 | Assertion error limit | A failing concurrent assertion ends the run at Verilator's default error limit of one, which fails the test. With a raised limit a test can still print PASS, because its verdict does not count assertion failures. |
