@@ -79,6 +79,14 @@ missing_units() {
 
 failed=0
 for name in $proofs; do
+  # Mutant equivalence runs under eqy
+  case "$name" in
+    m[0-9]*_eq | m[0-9]*_control)
+      bash "$formal_dir/mutant_eq/run.sh" "$name" "$build" || failed=1
+      continue
+      ;;
+  esac
+
   file="$formal_dir/$name.sby"
   if [[ ! -f "$file" ]]; then
     echo "$name: ERROR (no such proof)"
