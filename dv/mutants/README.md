@@ -66,3 +66,46 @@ test once, and the script stops if any of them fails. Up to four rows run at a t
 The script exits non-zero when any row it ran was not killed, unless known.list names that row with
 a one-line reason (`M12 reason`). A survivor must either get a test that kills it or be shown to be
 equivalent with eqy or mcy, and at most two rows may be waived.
+
+## Equivalent rows
+
+M21 and M25 survive their tests, and both are proved equivalent with eqy. Each one changes a
+reset value that no output can observe. In bry_protect_rx, found_missing is read only through
+fixed_bad and check_bad, which travel with fixed_valid and check_valid. In bry_pack, sb_buf is read
+only while sb_valid is set, and every cycle that sets sb_valid also loads sb_buf. You can run the
+proofs with:
+
+```
+make formal PROOF=m21_eq BUILD=build
+make formal PROOF=m25_eq BUILD=build
+```
+
+formal/mutant_eq/run.sh takes the row from mutants.tsv and applies it to a copy of the file in the
+build folder, as the mutation runner does. It then runs eqy with the unit in rtl/ as the gold
+design and the copy as the gate design. A shell module with flat ports (bry_protect_rx_eq or
+bry_pack_eq) wraps the unit, so every output port of the unit is compared. bry_pack keeps its
+default sizes.
+
+eqy matches registers and nets by name and proves one partition for each matched signal, with the
+matched inputs of the partition assumed equal in both designs. The registers listed below are left
+unmatched, so that each partition holds them as state and sees the valid flag next to the changed
+register. Every partition is proved by k-induction in sby (smtbmc with bitwuzla), at depth 2 first
+and at depth 6 where depth 2 does not close. The unmatched registers start undefined in the gold
+design, and eqy compares only the bits that the gold design defines. Every matched net is
+compared, not only the outputs.
+
+| proof | unit | unmatched registers | partitions | closed at depth 2 | closed at depth 6 | wall time |
+|---|---|---|---|---|---|---|
+| m21_eq | bry_protect_rx | found_valid, found_missing, fixed_valid, fixed_bad, check_valid, check_bad | 93 | 87 | 6 | 344 s |
+| m25_eq | bry_pack | sb_valid, sb_buf | 133 | 133 | 0 | 472 s |
+
+The wall times were measured with two eqy jobs on a shared 8-core machine. The script stops eqy
+after 30 minutes and reports a proof that has not closed by then as a failure.
+
+Two control rows in formal/mutant_eq/controls.tsv show that the set-up can fail. C21 sets
+found_valid in reset, which raises fec_flit after reset. C25 sets sb_valid in reset, which sets
+row0_ready and so payload.valid. `make formal PROOF=m21_control` and `PROOF=m25_control` pass only
+when eqy finds the copy not equivalent with a counterexample trace. eqy reports the first matched
+signals that differ. m21_control left 7 of 93 partitions unproved, 6 of them with a trace, and in
+the fec_flit trace the flag rises in the gate design only, four cycles after reset. m25_control
+left 3 of 133 unproved, all with a trace (row0_ready, flit_row0[0] and flit_row1[0]).
