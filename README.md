@@ -120,6 +120,7 @@ row says otherwise, the replay and reorder depths are the default 256.
 | RTL line and branch coverage | at least 90% each | 99.7% of lines (1,526 of 1,530), 97.8% of branches (1,375 of 1,406) | `make test`, then `make coverage` |
 | Cover points | every point hit | 102 of 103 hit, 1 excluded with its reason in `dv/coverage.vlt` (`c_b_full`, unreachable) | `make coverage` |
 | Mutants | every row killed or waived, at most two waived | 30 rows: the 28 rows of `dv/mutants/ci.list` killed, M21 and M25 waived | `make mutants` |
+| Waived mutants | proved equivalent by eqy or mcy | M21: 93 of 93 partitions proved (k-induction, depth 2 or 6), 344 s. M25: 133 of 133 proved at depth 2, 472 s. The control rows, which change a valid flag's reset value, are found not equivalent with a trace | `make formal PROOF=m21_eq`, `PROOF=m25_eq`, `PROOF=m21_control`, `PROOF=m25_control` |
 | Murphi models | pass, under 5 minutes each | 4 runs pass, 7 s to 122 s | `make model` |
 | Synthesis, slow corner (WC), 3.125 ns | no negative slack | worst setup slack +223.0 ps (W staging macro enable in `bry_axi_sub`), TNS 0. `bry_axi_mgr` +362.4 ps, `bry_replay` +787.0 ps, `bry_unpack` +1,318.3 ps, `bry_reorder` +1,110.5 ps | `make synth` |
 | Hold at the fast corner (BC), before buffering | checked | -30.0 ps, TNS -65,280 ps, only on paths from `m_axi_rdata`, `s_axi_wdata` and `s_axi_wstrb` into staging macro write pins (2,176 endpoints), left to the hold repair of layout, which no signed-off run has shown yet. Every other unit +1.8 ps or more | `make synth` |
@@ -163,7 +164,7 @@ a feature not yet complete.
 |---|---|
 | `seq_order` run time | The proof passes, but its task at reorder depth 4 took 1,640 s on a loaded machine against the ten minutes allowed, and the task at depth 2 has been run with sby alone, not yet inside one `make formal` run. The bounded tasks take close to their 600 s limit under load. `make formal` is not part of CI. |
 | `credit_bound`, `resp_bound` proofs | Fail. The link harness has to run `bry_pack` and `bry_unpack` at full width, because their message layout fixes the slot at 128 bits, and sby's model preparation does not finish. The bound checkers `bry_link_credit_sva` and `bry_link_order_sva` check credits against far occupancy and delivery order in every top-level test. There is no concurrent checker for the response bound. `make formal` is not part of CI. |
-| Mutants M21, M25 | Waived in `dv/mutants/known.list` as equivalent by reasoning (reset values that no output can observe). Neither was proved with eqy or mcy. |
+| Mutants M21, M25 | Waived as equivalent and proved so by eqy, but the proofs are not part of CI and the mutant runner does not check that a cited proof passes. The registers around each changed line are left unmatched, so eqy proves that the mutant refines the unit from an undefined start of those registers, which is eqy's own rule and slightly weaker than the same power-up state for both. |
 | Layout | Only `bry_lsm` passes. `bry_reorder` failed in clock tree synthesis: at a 2 um macro halo no placement row was left between its 62 macros, the clock and hold buffers of the macro pins were placed up to 110 um away, the macro clock skew reached 364 ps, and detailed placement could not legalize the 6,329 hold buffers that followed. `syn/config.mk` now spaces the macros 6 um apart on their pin sides at 30% utilization, which has not yet been tried on `bry_reorder`. `bry_axi_mgr` is the only unit run with these settings, and its detailed routing was killed for memory at 15.1 GB with other builds beside it. `bry_lsm` has not been rerun with the present settings. `bry_axi_sub`, `bry_pack`, `bry_replay` and the parts of `bry_protect` and `bry_unpack` have not been laid out. Routing `bry_axi_mgr` took over 15 GB at 45,158 cells, more than the usual 18 GB for 60,000 cells suggests, so the largest parts need the machine to themselves. |
 | Synthesis limits | The netlist is not buffered before placement, so it has 421 slew and 95 capacitance violations, and hold at the fast corner is negative (-30 ps) on paths from input ports into macro write pins, which is left to layout. In the `bry_axi_mgr` layout the flow inserted 1,555 hold buffers and estimated +30.7 ps of hold slack after global route, but that run did not finish. `make synth` took about 53 minutes beside other builds. |
 | CI time | `.ci/run` took 46 minutes (2,752 s) on a clean clone with an empty HOME, against the half hour aimed at. Most of it goes to the two regression simulators, built one after the other, the 96 runs of `reorder_unit` and one simulator build for each of the 28 mutant rows. |
