@@ -132,7 +132,7 @@ row says otherwise, the replay and reorder depths are the default 256.
 | Gate-level control outputs after reset, from X | every control output known | pass: 36 control outputs of each instance known in the 8 cycles after reset (the READY and VALID outputs, the AXI response and request control fields, `apb_pready`, `apb_pslverr`, `phy_train_req`, `phy_tx_valid`, `phy_tx_sos`) | `make gls` |
 | Layout of `bry_lsm` at 320 MHz | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, setup WNS +1,132.2 ps at WC (TNS 0), hold +7.0 ps at WC and +10.1 ps at BC, 13,811 cells, 1 h 05 min, peak 4.7 GB. Run with a 2 um macro halo and 40% utilization, before the present settings | `make pnr UNIT=bry_lsm` |
 | Layout of `bry_reorder` at 320 MHz | routed, no DRC, no negative slack at WC and BC | not routed: the flow stopped in clock tree synthesis, when detailed placement could not legalize 6,329 hold buffers. Run with a 2 um macro halo and 40% utilization | `make pnr UNIT=bry_reorder` |
-| Layout of `bry_axi_mgr` at 320 MHz | routed, no DRC, no negative slack at WC and BC | not finished: clock tree and global route passed (45,158 cells, 16 macros, no overflow), and detailed routing was stopped by the kernel's out-of-memory killer at 15.1 GB, 80% through its first pass with 5,690 violations, while other builds ran beside it | `make pnr UNIT=bry_axi_mgr` |
+| Layout of `bry_axi_mgr` at 320 MHz | routed, no DRC, no negative slack at WC and BC | not finished in two attempts. Second attempt, with the present settings and the machine to itself: placement, clock tree and global route passed (44,318 cells, 16 macros, no global-route overflow, at most 24.8% of a layer's tracks used, WC setup slack +1,239.2 ps and hold +27.2 ps estimated after global route). Detailed routing ended its first pass after 56 minutes with 8,900 violations at 15.9 GB, and was stopped for lack of time 40% into its second pass with 6,800 violations at 16.5 GB. The first attempt was killed for memory at 15.1 GB with other builds beside it | `make pnr UNIT=bry_axi_mgr` |
 
 Layout runs one unit at a time through a flat-port wrapper in `syn/`, from the
 one `syn/config.mk` and `syn/bry_top.sdc` (`make pnr UNIT=bry_lsm`). Units of up
