@@ -24,3 +24,4 @@ dv/sva/bry_protect_cov.sv
 dv/sva/bry_link_stats.sv
 dv/sva/bry_link_order_sva.sv
 dv/sva/bry_link_credit_sva.sv
+dv/sva/bry_link_resp_sva.sv
