@@ -105,7 +105,7 @@ for name in $proofs; do
       start=$SECONDS
       cd "$formal_dir" && sby -f -d "$workdir" "$file" "$task" >"$build/${name}_$task.log" 2>&1
       echo $((SECONDS - start)) >"$build/${name}_$task.seconds"
-      echo "$name: $task finished after $((SECONDS - start)) s"
+      echo "$name: $task finished after $((SECONDS - start)) s, load average $(cut -d' ' -f1 /proc/loadavg)"
     ) &
   done
   wait

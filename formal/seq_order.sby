@@ -19,16 +19,16 @@ cover: mode cover
 cover: depth 28
 cover_drop: mode cover
 cover_drop: depth 28
-prove: timeout 2400
-prove_drop: timeout 1200
+prove: timeout 600
+prove_drop: timeout 600
 bmc: timeout 600
 bmc_drop: timeout 600
 cover: timeout 600
 cover_drop: timeout 600
 
 [engines]
-prove: smtbmc yices
-prove_drop: smtbmc yices
+prove: smtbmc bitwuzla
+prove_drop: smtbmc bitwuzla
 bmc: abc bmc3
 bmc_drop: abc bmc3
 cover: smtbmc yices
