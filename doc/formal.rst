@@ -15,22 +15,24 @@ through the same channel.
 Running the proofs
 ------------------
 
-=====================================  ==========================================
-Command                                What it does
-=====================================  ==========================================
-``make formal``                        Every proof
-``make formal PROOF=seq_order``        One proof
-``bash formal/run.sh NAME DIR``        The same without make, work files in DIR
-=====================================  ==========================================
+=====================================================================  ========================================
+Command                                                                What it does
+=====================================================================  ========================================
+``make formal``                                                        Every proof
+``make formal PROOF=seq_order``                                        One proof
+``make formal PROOF="axi_sub_handshake axi_mgr_handshake seq_order"``  The three proofs that pass
+``bash formal/run.sh NAME DIR``                                        The same without make, work files in DIR
+=====================================================================  ========================================
 
 Each proof is one ``.sby`` file in ``formal/``. ``run.sh`` runs the tasks of a
 proof at most three at a time (``FORMAL_JOBS`` changes the limit), reports
-each task as it starts and ends, and then prints one line per proof with the
-result of every task, its engine, its depth (or ``unbounded``) and its run
-time. It exits non-zero when any task fails, errors, times out or stays
-undecided. A proof whose units are missing from ``rtl/`` is reported as
-``FAIL (missing unit ...)``. Work files go to ``build/formal/NAME_TASK``, and
-the sby output of each task to ``build/formal/NAME_TASK.log``.
+each task as it starts and as it ends, with its run time and the load
+average, and then prints one line per proof with the result of every task,
+its engine, its depth (or ``unbounded``) and its run time. It exits non-zero
+when any task fails, errors, times out or stays undecided. A proof whose
+units are missing from ``rtl/`` is reported as ``FAIL (missing unit ...)``.
+Work files go to ``build/formal/NAME_TASK``, and the sby output of each task
+to ``build/formal/NAME_TASK.log``.
 
 Yosys reads the design with ``read_slang -D SYNTHESIS``, which leaves out the
 units' own concurrent assertions (Yosys takes neither ``|->`` nor ``##``). The
@@ -45,33 +47,35 @@ whose default is the product's 128 bits. The parameter changes widths only.
 Proofs
 ------
 
-The run times below were measured on an 8-core machine shared with other
-builds, at load averages between 8 and 20. The cover tasks of the unit proofs
-took 34 s and 22 s.
+The run times below were measured with ``make formal`` on an 8-core machine
+shared with other builds, at one-minute load averages between 9 and 14.
+``seq_order`` ran one task at a time (``FORMAL_JOBS=1``) and the unit proofs
+three at a time. The cover tasks of the unit proofs took 32 s and 39 s.
 
 =====================  =======================================================  ============================  ========  ======
 Proof                  Shows                                                    Engine and depth              Run time  Result
 =====================  =======================================================  ============================  ========  ======
-``axi_sub_handshake``  R and B on ``s_axi`` hold VALID and payload until        ``prove``: abc pdr,           77 s      pass
+``axi_sub_handshake``  R and B on ``s_axi`` hold VALID and payload until        ``prove``: abc pdr,           63 s      pass
                        READY. B comes only for a write whose WLAST was          unbounded
                        accepted. W is accepted only after its AW, and the
                        write table never exceeds ``MaxOutstanding``.
-                       R comes only for an outstanding read, with RLAST         ``rlast``: smtbmc             236 s     pass
+                       R comes only for an outstanding read, with RLAST         ``rlast``: smtbmc             202 s     pass
                        exactly on its last beat.                                bitwuzla, depth 13
-``axi_mgr_handshake``  AW, W and AR on ``m_axi`` hold VALID and payload until   ``prove``: abc pdr,           36 s      pass
+``axi_mgr_handshake``  AW, W and AR on ``m_axi`` hold VALID and payload until   ``prove``: abc pdr,           69 s      pass
                        READY. No W beat is presented before the AW of its       unbounded
                        burst.
-                       WLAST is exactly on beat ``len+1``.                      ``wlast``: smtbmc             378 s     pass
+                       WLAST is exactly on beat ``len+1``.                      ``wlast``: smtbmc             402 s     pass
                                                                                 bitwuzla, depth 20
-``seq_order``          Every DATA flit that ``bry_replay`` takes is released    ``prove``: smtbmc yices,      1,640 s   pass
+``seq_order``          Every DATA flit that ``bry_replay`` takes is released    ``prove``: smtbmc bitwuzla,   235 s     pass
                        by the far ``bry_reorder`` exactly once, in order and    k-induction depth 10,
                        with its own payload, and the helper invariants hold.    unbounded, reorder depth 4
-                                                                                ``prove_drop``: smtbmc        490 s     pass
-                                                                                yices, k-induction depth 10,
-                                                                                unbounded, reorder depth 2
-                       The same to a bounded depth.                             ``bmc``: abc bmc3, depth 31,  486 s     pass
+                                                                                ``prove_drop``: smtbmc        101 s     pass
+                                                                                bitwuzla, k-induction depth
+                                                                                10, unbounded, reorder
+                                                                                depth 2
+                       The same to a bounded depth.                             ``bmc``: abc bmc3, depth 31,  570 s     pass
                                                                                 reorder depth 4
-                                                                                ``bmc_drop``: abc bmc3,       438 s     pass
+                                                                                ``bmc_drop``: abc bmc3,       501 s     pass
                                                                                 depth 31, reorder depth 2
 ``credit_bound``       For every channel the sender's credits in use never      ``check``: abc bmc3,          none      no result
                        exceed the far pool, and the far receive buffer never    depth 40
@@ -166,7 +170,7 @@ Unbounded proof
 ~~~~~~~~~~~~~~~
 
 The ``prove`` and ``prove_drop`` tasks prove the checker's assertions at
-reorder depth 4 and 2 by k-induction over 10 cycles (smtbmc with yices), so
+reorder depth 4 and 2 by k-induction over 10 cycles (smtbmc with bitwuzla), so
 ``prove_drop`` covers the drop path without a bound. The induction closes only with
 helper invariants that tie the state of the sending ``bry_replay`` to that of
 the receiving ``bry_reorder`` and the checker. They are single-expression
@@ -217,11 +221,14 @@ channel register and the peer header register, so the induction must span that
 path. At depth 7 smtbmc returns a counterexample in which a stale release point
 in header stage 3 turns into an ack for a flit that was never received.
 
-``prove`` took 1,640 s in ``make formal PROOF=seq_order`` next to the bounded
-tasks, at a load average between 10 and 17, and 1,529 s in a separate sby run
-of the same script. That exceeds the ten minutes given to one proof task, so
-its ``timeout`` is 2,400 s. ``prove_drop`` took 490 s, run with sby on its own
-after the other tasks had started.
+In ``make formal PROOF=seq_order``, one task at a time at a load average
+between 13 and 14, ``prove`` took 235 s and ``prove_drop`` 101 s. A separate
+sby run of ``prove`` took 347 s at a load average near 11. Each task has a
+``timeout`` of 600 s, the ten minutes given to one proof task. The solver
+makes the difference, and the helper invariants are unchanged: earlier runs
+of the same induction with yices took 1,529 s to 1,640 s for ``prove`` and
+490 s for ``prove_drop``. With bitwuzla at depth 7 the induction fails within 30 s on
+``a_inv_cum_received``, the counterexample described above.
 
 Assertions on the ack and NAK fields at each stage of the ack path would let a
 shorter induction close. A version with them and a replay timer
@@ -240,8 +247,11 @@ helper invariants as well. ``bmc_drop`` runs at reorder depth 2. With a window o
 three cycles (an estimate from the pipeline stages, not a measurement), so
 depth 31 covers about 10 flits and a loss with its resend, but not a wrap of
 the 16 sequence numbers. Solver time roughly doubles per step from step 26.
-In ``make formal PROOF=seq_order`` at a load average between 10 and 17 they
-took 486 s and 438 s, close to their 600 s limit.
+In ``make formal PROOF=seq_order``, one task at a time at a load average
+between 10 and 13, they took 570 s and 501 s, close to their 600 s limit.
+The other engines were slower on ``bmc``: smtbmc with bitwuzla took 801 s,
+and smtbmc with yices was stopped at step 22 after 8 minutes, so the bounded
+tasks stay on abc bmc3.
 
 Link harness
 ------------
@@ -307,7 +317,8 @@ Flit delivery                           ``bry_link_order_sva`` (``a_release_sent
                                         ``a_tag_room``)
 Credits                                 ``bry_link_credit_sva`` (``a_in_use_bound``,
                                         ``a_held_bound``)
-Response bound                          none yet
+Response bound                          ``bry_link_resp_sva`` (``a_resp_r_bound``,
+                                        ``a_resp_b_bound``)
 ======================================  ===================================================
 
 The cover of a W burst that completes while AWREADY stays low is also in
@@ -324,10 +335,99 @@ sequence can still be released in between. The credit checker skips its
 checks from a clear of either side until the other side has cleared, because
 the far buffer keeps its entries until its own clear.
 
-Both checkers held in ``rd_stream`` (seed 3), ``replay_storm`` (seed 11, with
-its flit and byte errors), ``peer_reset``, ``link_fail`` and
-``held_ready_reset`` (seed 1). ``replay_storm`` fails its throughput target
-there as a known issue, with no checker error.
+Both checkers also held in every run listed under `Response bound in
+simulation`_.
+
+Response bound in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bry_link_resp_sva`` is bound into the two-instance testbench once per
+direction. It counts the R beats and B responses that the far ``m_axi`` has
+accepted and the near ``s_axi`` has not yet returned. For R and B separately,
+it counts the cycles in which at least one response is owed, none is returned
+on that channel and the near manager refuses none (VALID high with READY
+low). A return or a refusal restarts the count, which must stay below
+
+   N = 2 x (31 + C)
+
+where 31 + C is the ack loop of the interface specification (Replay timeout)
+and C is the channel round trip. The checker reads C from the two channel
+models, so N follows a test that changes the delay. With 87 cycles each way
+C is 174 and N is 410 cycles. At the requirements' modeled round trip of 192
+cycles N would be 384.
+
+The first ack loop covers the crossing of one response. It waits in the R or
+B staging of ``bry_axi_mgr`` behind at most one request message, which
+``RESP_WEIGHT`` lets through after that many responses and which takes at
+most 37 slots (5 cycles). It then goes out in the next flit and takes the
+one-way delay, the receive and release stages, the 6 cycles from release to
+the head of the receive buffer and ``bry_axi_sub``. Together these are
+shorter than the ack loop, which holds both one-way delays and 31 cycles of
+pipeline. The second ack loop covers a sender that still waits for acks or
+credits on their way when a check window opens. Credit does not otherwise
+hold a response back while the near manager takes responses. The R pool of
+512 beats exceeds the 180 or so beats that one credit loop holds in flight,
+and the B pool of 64 entries equals the number of writes that can be
+outstanding.
+
+The count restarts, and the check is held off, in these windows:
+
+- while either instance is not ``LINK_UP`` (``data_ok`` low), which covers
+  training, retraining and the link-state handshake;
+- from a clear or reset of either instance until both have cleared and the
+  far ``m_axi`` has completed every request issued before its clear, an AR or
+  AW presented at the clear included. The far manager port discards those
+  responses and the near port completes its own requests with SLVERR, so the
+  count of owed responses restarts at zero;
+- around replays: while the near receiver reports a NAK, for 4 cycles after
+  the far replay unit resends a flit, and for one ack loop after the channel
+  model spoils or drops a flit in either direction. A lost flit in the
+  reverse direction can stall the far sender on acks or credits, and the ack
+  loop covers that stall.
+
+The check is disabled around replays rather than given a bound that covers
+them. The recovery figures of one lost flit (192 + 24 cycles) and of a
+corrupted resend (216 + ``NAK_HOLDOFF`` + 2 cycles) are checked against
+their own limits by ``lost_flit``, ``resend_corrupt`` and ``drop_catch_up``.
+
+A response that the near port completes locally (an illegal burst, or SLVERR
+after a clear) lowers the count, which stops at zero. Such a completion can
+hide an owed response from the check for a while, but never makes it fail.
+
+The checker was run in every top-level test of the regression list, at the
+list's seeds and error rates, and held in all of them. The table gives the
+longest wait of either direction and channel. Cycles checked are the cycles
+with a response owed while the check ran, summed over both directions, and
+held off are those in an excused window.
+
+======================================================  ============  =====  =======  ========
+Test                                                    Longest wait  N      Checked  Held off
+======================================================  ============  =====  =======  ========
+``rd_stream``, seed 3                                   110           410    35,311   0
+``mix_bidir``, seed 1                                   114           410    71,634   0
+``rand_traffic``, seed 1                                115           410    9,610    0
+``rand_traffic``, seed 5, FLIT_ERR 200, BYTE_ERR 20     172           410    2,591    7,598
+``replay_storm``, seed 11, FLIT_ERR 1000, BYTE_ERR 100  65            410    26,491   8,970
+``peer_reset``, seed 1                                  110           410    999      0
+``link_fail``, seed 1                                   115           410    4,047    982
+``held_ready_reset``, seed 1                            114           410    8,349    0
+``retrain``, seed 1                                     116           410    15,823   1,610
+``lost_flit``, seed 1                                   110           410    14,000   306
+``drop_catch_up``, seed 1, REORDER_DEPTH 128            110           410    2,365    1,276
+``reset_quiet``, seed 1, 600 cycles from A to B         624           1,436  1,892    0
+The other 43 runs                                       57 to 119     410
+======================================================  ============  =====  =======  ========
+
+In most runs the longest wait is about 110 cycles, the time that the first
+response after a pause takes to cross (87 cycles of it in the channel), well
+inside the first ack loop of N. ``bring_up`` and ``regs`` carry no responses, so their check
+never runs.
+
+To see the check fail, a copy of the RTL (not kept) held the head of the R
+receive buffer back from ``bry_axi_sub`` for 2,000 cycles after its first 100
+beats. ``rd_stream`` (seed 3) then stopped at cycle 2,013 on
+``a_resp_r_bound`` of the B to A checker, 410 cycles into the hold, with 532 R
+beats owed. The same was not tried for B.
 
 Not proved
 ----------
@@ -335,4 +435,5 @@ Not proved
 - Nothing crosses ``bry_protect`` or ``bry_lsm``. Training, retraining, link
   failure and the clear are outside the sequencing and link harnesses.
 - The unit proofs of RLAST and WLAST are bounded.
-- Liveness is proved only as the bounded response bound on a clean channel.
+- Liveness is not proved, because the response bound proof has not run. The
+  bound is checked only in simulation, by ``bry_link_resp_sva``.
