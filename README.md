@@ -126,8 +126,9 @@ row says otherwise, the replay and reorder depths are the default 256.
 | Hold at the fast corner (BC), before buffering | checked | -30.0 ps, TNS -65,280 ps, only on paths from `m_axi_rdata`, `s_axi_wdata` and `s_axi_wstrb` into staging macro write pins (2,176 endpoints), left to the hold repair of layout, which no signed-off run has shown yet. Every other unit +1.8 ps or more | `make synth` |
 | Cells and area after synthesis | none stated | 571,168 cells, 163,952 um^2 | `make synth` |
 | Macros | every array over 4,096 bits | 8 fakeram7_256x256, 206 fakeregfile_128x64, 34 fakeregfile_64x64 | `make synth` |
-| Handshake proofs of `bry_axi_sub`, `bry_axi_mgr` | pass | pass: handshake and ordering properties unbounded (abc pdr, 150 s and 84 s), RLAST bounded at depth 13 (470 s) and WLAST at depth 20 (895 s on a loaded machine) | `make formal PROOF=axi_sub_handshake`, `make formal PROOF=axi_mgr_handshake` |
-| `seq_order` proof | exactly-once, in-order delivery, unbounded or two wraps deep | pass: unbounded by k-induction (smtbmc yices, induction length 10) at reorder depths 4 (1,640 s) and 2 (490 s), bounded at depth 31, covers reach a lost flit's release and the drop path | `make formal PROOF=seq_order` |
+| Handshake proofs of `bry_axi_sub`, `bry_axi_mgr` | pass | pass: handshake and ordering properties unbounded (abc pdr, 63 s and 69 s), RLAST bounded at depth 13 (202 s) and WLAST at depth 20 (402 s), at load averages of 9 to 12 | `make formal PROOF=axi_sub_handshake`, `make formal PROOF=axi_mgr_handshake` |
+| `seq_order` proof | exactly-once, in-order delivery, unbounded or two wraps deep, each proof within ten minutes | pass: unbounded by k-induction (smtbmc bitwuzla, induction length 10) at reorder depths 4 (235 s) and 2 (101 s), bounded at depth 31 (abc bmc3, 570 s and 501 s), covers reach a lost flit's release and the drop path, 1,434 s for the six tasks one after the other at load averages of 10 to 14 | `make formal PROOF=seq_order` |
+| Response bound in simulation | every top-level test | `bry_link_resp_sva` in every direction: longest wait for a response 172 cycles against N = 2 x (31 + C) = 410 (`rand_traffic` seed 5 with errors), 624 against 1,436 in `reset_quiet`, 55 of 55 runs pass | `make test` |
 | Gate-level bring-up and reads | pass | pass: both instances reach `LINK_UP` after about 1,080 cycles, 64 of 64 R beats match | `make synth`, then `make gls` |
 | Gate-level control outputs after reset, from X | every control output known | pass: 36 control outputs of each instance known in the 8 cycles after reset (the READY and VALID outputs, the AXI response and request control fields, `apb_pready`, `apb_pslverr`, `phy_train_req`, `phy_tx_valid`, `phy_tx_sos`) | `make gls` |
 | Layout of `bry_lsm` at 320 MHz | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, setup WNS +1,132.2 ps at WC (TNS 0), hold +7.0 ps at WC and +10.1 ps at BC, 13,811 cells, 1 h 05 min, peak 4.7 GB. Run with a 2 um macro halo and 40% utilization, before the present settings | `make pnr UNIT=bry_lsm` |
@@ -162,8 +163,8 @@ a feature not yet complete.
 
 | Item | Status and reason |
 |---|---|
-| `seq_order` run time | The proof passes, but its task at reorder depth 4 took 1,640 s on a loaded machine against the ten minutes allowed, and the task at depth 2 has been run with sby alone, not yet inside one `make formal` run. The bounded tasks take close to their 600 s limit under load. `make formal` is not part of CI. |
-| `credit_bound`, `resp_bound` proofs | Fail. The link harness has to run `bry_pack` and `bry_unpack` at full width, because their message layout fixes the slot at 128 bits, and sby's model preparation does not finish. The bound checkers `bry_link_credit_sva` and `bry_link_order_sva` check credits against far occupancy and delivery order in every top-level test. There is no concurrent checker for the response bound. `make formal` is not part of CI. |
+| `seq_order` bounded tasks | The two bounded tasks took 570 s and 501 s against their 600 s limit at load averages of 10 to 13, so a more loaded machine can time them out, which fails the proof. `make formal` is not part of CI. |
+| `credit_bound`, `resp_bound` proofs | Fail. The link harness has to run `bry_pack` and `bry_unpack` at full width, because their message layout fixes the slot at 128 bits, and sby's model preparation does not finish. The bound checkers `bry_link_credit_sva` and `bry_link_order_sva` check credits against far occupancy and delivery order in every top-level test, and `bry_link_resp_sva` checks the response bound, switched off around replays, clears and retraining. `make formal` is not part of CI. |
 | Mutants M21, M25 | Waived as equivalent and proved so by eqy, but the proofs are not part of CI and the mutant runner does not check that a cited proof passes. The registers around each changed line are left unmatched, so eqy proves that the mutant refines the unit from an undefined start of those registers, which is eqy's own rule and slightly weaker than the same power-up state for both. |
 | Layout | Only `bry_lsm` passes. `bry_reorder` failed in clock tree synthesis: at a 2 um macro halo no placement row was left between its 62 macros, the clock and hold buffers of the macro pins were placed up to 110 um away, the macro clock skew reached 364 ps, and detailed placement could not legalize the 6,329 hold buffers that followed. `syn/config.mk` now spaces the macros 6 um apart on their pin sides at 30% utilization, which has not yet been tried on `bry_reorder`. `bry_axi_mgr` is the only unit run with these settings, and its detailed routing was killed for memory at 15.1 GB with other builds beside it. `bry_lsm` has not been rerun with the present settings. `bry_axi_sub`, `bry_pack`, `bry_replay` and the parts of `bry_protect` and `bry_unpack` have not been laid out. Routing `bry_axi_mgr` took over 15 GB at 45,158 cells, more than the usual 18 GB for 60,000 cells suggests, so the largest parts need the machine to themselves. |
 | Synthesis limits | The netlist is not buffered before placement, so it has 421 slew and 95 capacitance violations, and hold at the fast corner is negative (-30 ps) on paths from input ports into macro write pins, which is left to layout. In the `bry_axi_mgr` layout the flow inserted 1,555 hold buffers and estimated +30.7 ps of hold slack after global route, but that run did not finish. `make synth` took about 53 minutes beside other builds. |
