@@ -131,7 +131,9 @@ row says otherwise, the replay and reorder depths are the default 256.
 | Response bound in simulation | every top-level test | `bry_link_resp_sva` in every direction: longest wait for a response 172 cycles against N = 2 x (31 + C) = 410 (`rand_traffic` seed 5 with errors), 624 against 1,436 in `reset_quiet`, 55 of 55 runs pass | `make test` |
 | Gate-level bring-up and reads | pass | pass: both instances reach `LINK_UP` after about 1,080 cycles, 64 of 64 R beats match | `make synth`, then `make gls` |
 | Gate-level control outputs after reset, from X | every control output known | pass: 36 control outputs of each instance known in the 8 cycles after reset (the READY and VALID outputs, the AXI response and request control fields, `apb_pready`, `apb_pslverr`, `phy_train_req`, `phy_tx_valid`, `phy_tx_sos`) | `make gls` |
-| Layout of `bry_lsm` at 320 MHz | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, setup WNS +1,132.2 ps at WC (TNS 0), hold +7.0 ps at WC and +10.1 ps at BC, 13,811 cells, 1 h 05 min, peak 4.7 GB. Run with a 2 um macro halo and 40% utilization, before the present settings | `make pnr UNIT=bry_lsm` |
+| Layout of `bry_lsm` at 320 MHz | routed, no DRC, no negative slack at WC and BC | pass with the present settings: routed (15,027 nets), 0 DRC, setup WNS +1,050.7 ps at WC (TNS 0) and +1,489.5 ps at BC, hold +10.5 ps at WC and +12.6 ps at BC, 13,775 cells, 0 slew and capacitance violations, 1 h 08 min, peak 5.4 GB | `make pnr UNIT=bry_lsm` |
+| Layout of `bry_unpack_bq` at 320 MHz | routed, no DRC, no negative slack at WC and BC | pass: routed (3,977 nets), 0 DRC, setup WNS +1,761.4 ps at WC (TNS 0) and +1,819.4 ps at BC, hold +61.9 ps at WC and +39.8 ps at BC, 4,393 cells, 0 slew and capacitance violations, 16 min, peak 2.7 GB | `make pnr UNIT=bry_unpack_bq` |
+| Layout of `bry_protect_tx` at 320 MHz | routed, no DRC, no negative slack at WC and BC | not finished, first attempt: placement, clock tree and global route passed (34,879 instances, no global-route overflow, 26.1% of tracks used, WC setup slack +1,941.8 ps and hold +10.0 ps estimated after global route). It was stopped for lack of time 40% into the first detailed-routing pass, with 2,104 violations at 11.0 GB | `make pnr UNIT=bry_protect_tx` |
 | Layout of `bry_reorder` at 320 MHz | routed, no DRC, no negative slack at WC and BC | not routed: the flow stopped in clock tree synthesis, when detailed placement could not legalize 6,329 hold buffers. Run with a 2 um macro halo and 40% utilization | `make pnr UNIT=bry_reorder` |
 | Layout of `bry_axi_mgr` at 320 MHz | routed, no DRC, no negative slack at WC and BC | not finished in two attempts. Second attempt, with the present settings and the machine to itself: placement, clock tree and global route passed (44,318 cells, 16 macros, no global-route overflow, at most 24.8% of a layer's tracks used, WC setup slack +1,239.2 ps and hold +27.2 ps estimated after global route). Detailed routing ended its first pass after 56 minutes with 8,900 violations at 15.9 GB, and was stopped for lack of time 40% into its second pass with 6,800 violations at 16.5 GB. The first attempt was killed for memory at 15.1 GB with other builds beside it | `make pnr UNIT=bry_axi_mgr` |
 
@@ -166,7 +168,7 @@ a feature not yet complete.
 | `seq_order` bounded tasks | The two bounded tasks took 570 s and 501 s against their 600 s limit at load averages of 10 to 13, so a more loaded machine can time them out, which fails the proof. `make formal` is not part of CI. |
 | `credit_bound`, `resp_bound` proofs | Fail. The link harness has to run `bry_pack` and `bry_unpack` at full width, because their message layout fixes the slot at 128 bits, and sby's model preparation does not finish. The bound checkers `bry_link_credit_sva` and `bry_link_order_sva` check credits against far occupancy and delivery order in every top-level test, and `bry_link_resp_sva` checks the response bound, switched off around replays, clears and retraining. `make formal` is not part of CI. |
 | Mutants M21, M25 | Waived as equivalent and proved so by eqy, but the proofs are not part of CI and the mutant runner does not check that a cited proof passes. The registers around each changed line are left unmatched, so eqy proves that the mutant refines the unit from an undefined start of those registers, which is eqy's own rule and slightly weaker than the same power-up state for both. |
-| Layout | Only `bry_lsm` passes. `bry_reorder` failed in clock tree synthesis: at a 2 um macro halo no placement row was left between its 62 macros, the clock and hold buffers of the macro pins were placed up to 110 um away, the macro clock skew reached 364 ps, and detailed placement could not legalize the 6,329 hold buffers that followed. `syn/config.mk` now spaces the macros 6 um apart on their pin sides at 30% utilization, which has not yet been tried on `bry_reorder`. `bry_axi_mgr` is the only unit run with these settings, and its detailed routing was killed for memory at 15.1 GB with other builds beside it. `bry_lsm` has not been rerun with the present settings. `bry_axi_sub`, `bry_pack`, `bry_replay` and the parts of `bry_protect` and `bry_unpack` have not been laid out. Routing `bry_axi_mgr` took over 15 GB at 45,158 cells, more than the usual 18 GB for 60,000 cells suggests, so the largest parts need the machine to themselves. |
+| Layout | `bry_lsm` and `bry_unpack_bq` pass. `bry_axi_mgr` did not finish in two attempts: the first was killed for memory beside other builds, and the second, alone on the machine, passed global route with positive slack but left 6,800 routing violations 40% into the second detailed-routing pass, at 16.5 GB, when it was stopped for time. Its 4,300 flat port pins, spaced one track apart, are the likely source of the violations, because global routing used at most a quarter of any layer, but this was not traced. `bry_reorder` failed in clock tree synthesis at a 2 um macro halo and has not been run at the present 6 um. `bry_protect_tx` was stopped in its first detailed-routing pass for time. `bry_axi_sub`, `bry_pack`, `bry_replay`, `bry_protect_rx` and the other five parts of `bry_unpack` have not been laid out. A unit of 30,000 to 45,000 cells needs about two hours and 11 to 17 GB in detailed routing here, so the remaining units take a machine each for a day. |
 | Synthesis limits | The netlist is not buffered before placement, so it has 421 slew and 95 capacitance violations, and hold at the fast corner is negative (-30 ps) on paths from input ports into macro write pins, which is left to layout. In the `bry_axi_mgr` layout the flow inserted 1,555 hold buffers and estimated +30.7 ps of hold slack after global route, but that run did not finish. `make synth` took about 53 minutes beside other builds. |
 | CI time | `.ci/run` took 46 minutes (2,752 s) on a clean clone with an empty HOME, against the half hour aimed at. Most of it goes to the two regression simulators, built one after the other, the 96 runs of `reorder_unit` and one simulator build for each of the 28 mutant rows. |
 | Retrain during a NAK resend | After a retrain, one slot of the interrupted NAK resend can go out before the full resend starts. With the resend check `check_runs` on, `retrain_during_replay` fails on it at cycle 2,700 (flit 528 resent while 508, the oldest held flit, waits for the full resend). The far side takes or drops the flit, so nothing is lost, but the interface specification says that a retrain replaces a running resend. Ending the resend when the link leaves RUN removes it, but then `link_fail_partial` no longer reaches its part-accepted write, so the RTL keeps the resend until that test is rebuilt (next entry), and `retrain_during_replay` runs without `check_runs`. |
