@@ -116,9 +116,9 @@ row says otherwise, the replay and reorder depths are the default 256.
 | Ack loop at the replay unit, smallest usable `REPLAY_TIMEOUT` | at most 31 + C = 205 cycles, C = 174 in the testbench | 204 cycles (block 30, channel 174); 205 starts no full resend, 200 does | `make test TEST=replay_timeout_clean SEED=1`, `TEST=replay_timeout_short` |
 | Release delay with a range NAK across the sequence wrap, and with losses from A to B | at most 216 cycles | 214 cycles; 208 to 210 cycles | `make test TEST=range_nak_wrap SEED=1`, `TEST=loss_ab` |
 | Flits dropped ahead of a 128-deep reorder buffer, catch-up | range NAK within 216 cycles of the fill, lost flit within 474 cycles | 191 cycles, 466 cycles | `make test TEST=drop_catch_up SEED=1 REORDER_DEPTH=128` |
-| Regression | every test passes | 58 of 58 runs pass (3 unit testbenches, 55 top-level runs) | `make test` |
+| Regression | every test passes | 65 of 65 runs pass (3 unit testbenches, 62 top-level runs) | `make test` |
 | RTL line and branch coverage | at least 90% each | 99.7% of lines (1,526 of 1,530), 97.8% of branches (1,375 of 1,406) | `make test`, then `make coverage` |
-| Cover points | every point hit | 102 of 103 hit, 1 excluded with its reason in `dv/coverage.vlt` (`c_b_full`, unreachable) | `make coverage` |
+| Cover points | every point hit | 106 of 107 hit, 1 excluded with its reason in `dv/coverage.vlt` (`c_b_full`, unreachable) | `make coverage` |
 | Mutants | every row killed or waived, at most two waived | 30 rows: the 28 rows of `dv/mutants/ci.list` killed, M21 and M25 waived | `make mutants` |
 | Waived mutants | proved equivalent by eqy or mcy | M21: 93 of 93 partitions proved (k-induction, depth 2 or 6), 344 s. M25: 133 of 133 proved at depth 2, 472 s. The control rows, which change a valid flag's reset value, are found not equivalent with a trace | `make formal PROOF=m21_eq`, `PROOF=m25_eq`, `PROOF=m21_control`, `PROOF=m25_control` |
 | Murphi models | pass, under 5 minutes each | 4 runs pass, 7 s to 122 s | `make model` |
