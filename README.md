@@ -170,7 +170,7 @@ a feature not yet complete.
 | Mutants M21, M25 | Waived as equivalent and proved so by eqy, but the proofs are not part of CI and the mutant runner does not check that a cited proof passes. The registers around each changed line are left unmatched, so eqy proves that the mutant refines the unit from an undefined start of those registers, which is eqy's own rule and slightly weaker than the same power-up state for both. |
 | Layout | `bry_lsm` and `bry_unpack_bq` pass. `bry_axi_mgr` did not finish in two attempts: the first was killed for memory beside other builds, and the second, alone on the machine, passed global route with positive slack but left 6,800 routing violations 40% into the second detailed-routing pass, at 16.5 GB, when it was stopped for time. Its 4,832 flat port pins, spaced one track apart, are the likely source of the violations, because global routing used at most a quarter of any layer, but this was not traced. `bry_reorder` failed in clock tree synthesis at a 2 um macro halo and has not been run at the present 6 um. `bry_protect_tx` was stopped in its first detailed-routing pass for time. `bry_axi_sub`, `bry_pack`, `bry_replay`, `bry_protect_rx` and the other five parts of `bry_unpack` have not been laid out. A unit of 30,000 to 45,000 cells needs about two hours and 11 to 17 GB in detailed routing here, so the remaining units take a machine each for a day. |
 | Synthesis limits | The netlist is not buffered before placement, so it has 421 slew and 95 capacitance violations, and hold at the fast corner is negative (-30 ps) on paths from input ports into macro write pins, which is left to layout. In the `bry_axi_mgr` layout the flow inserted 1,555 hold buffers and estimated +30.7 ps of hold slack after global route, but that run did not finish. `make synth` took about 53 minutes beside other builds. |
-| CI time | `.ci/run` took 46 minutes (2,752 s) on a clean clone with an empty HOME, against the half hour aimed at. Most of it goes to the two regression simulators, built one after the other, the 96 runs of `reorder_unit` and one simulator build for each of the 28 mutant rows. |
+| CI time | `.ci/run` took 52 minutes (3,139 s) on a clean clone with an empty HOME, with other builds on the machine, against the half hour aimed at. It runs its steps one after the other. In the previous clean-clone run (2,752 s) the mutants took 1,852 s, mostly one Verilator build per top-level row and the test of M14, which runs to the testbench watchdog at -O0 (1,038 s), and the two regression simulators were built one after the other (296 s and 311 s). |
 | Retrain during a NAK resend | After a retrain, one slot of the interrupted NAK resend can go out before the full resend starts. With the resend check `check_runs` on, `retrain_during_replay` fails on it at cycle 2,700 (flit 528 resent while 508, the oldest held flit, waits for the full resend). A stricter resend check, not yet in the testbench, also shows new DATA 643 sent at cycle 2,698, before both. The far side takes or drops the flit, so nothing is lost, but the interface specification says that a retrain replaces a running resend. Ending the resend when the link leaves RUN removes it, but then `link_fail_partial` no longer reaches its part-accepted write, so the RTL keeps the resend until that test is rebuilt (next entry), and `retrain_during_replay` runs without `check_runs`. |
 | `link_fail_partial` precondition | The test needs a write whose W burst is stalled half-accepted on both sides when the link fails. It reaches that at seed 1, its regression seed, but not at seeds 2, 3 and 4, where one side has no such write and the test fails. The condition depends on the timing of the traffic, not on a construction. |
 | `replay_storm` at a reorder depth of 128 | With the send window of 256 against a reorder buffer of 128, the receiver drops flits that arrive too far ahead (97 to 364 a run) and asks for them again, and the efficiency falls below 97% at five of seven seeds. Both depths default to 256, where every seed run reaches the target. |
