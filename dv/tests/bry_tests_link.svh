@@ -1548,12 +1548,29 @@ task automatic test_peer_reset_side(string reset_side, string variant);
   report_loss(test_name);
 endtask
 
-// Retrain limit exceeded with reads part-delivered and writes part-accepted
+// Retrain limit exceeded with reads part-delivered and writes part-accepted. The far memories stop
+// taking W beats and then stop sending R beats, until each s_axi holds a write stalled inside its
+// burst and a read with beats still to come, and only then does the channel die.
 task automatic test_link_fail_partial();
+  // A stall this long outlasts every credit return, so only the far memory can end it
+  localparam int SettleCycles = 1000;
+  localparam int StepLimit = 64;
+  localparam longint HoldLimit = 200000;
   int partial_a[$];
   int partial_b[$];
+  int partial[$];
   bit ok_a;
   bit ok_b;
+  bit held[2];
+  bit stepping[2];
+  int quiet[2];
+  int steps[2];
+  longint w_beats_held[2];
+  bit moved;
+  bit far_moved;
+  bit mid;
+  string name;
+  longint start;
   reset_both();
   load_case();
   slow_memories();
@@ -1568,15 +1585,130 @@ task automatic test_link_fail_partial();
   u_b_mgr.accept_slverr = 1;
   link_up_both();
   start_traffic();
-
-  // Kill the channel both ways
   wait_busy("a", 20000);
   wait_busy("b", 20000);
   report_outstanding("a");
   report_outstanding("b");
+
+  // Hold both far WREADYs low until each s_axi W stalls inside a burst. A stall between two
+  // bursts is moved on by one far beat at a time, because a beat that leaves the far W buffer
+  // returns a credit and lets the next burst start.
+  u_a_mem.w_ready_pct = 0;
+  u_b_mem.w_ready_pct = 0;
+  $display("%0d: far m_axi WREADY low both ways", cycle);
+  held = '{0, 0};
+  stepping = '{0, 0};
+  quiet = '{0, 0};
+  steps = '{0, 0};
+  start = cycle;
+  while (!(held[0] && held[1])) begin
+    @(posedge clk);
+    for (int side = 0; side < 2; side++) begin
+      name = side == 0 ? "a" : "b";
+      moved = side == 0 ? (a_s_wvalid && a_s_wready) : (b_s_wvalid && b_s_wready);
+      far_moved = side == 0 ? (b_m_wvalid && b_m_wready) : (a_m_wvalid && a_m_wready);
+      mid = side == 0 ? (a_w_mid && a_s_wvalid) : (b_w_mid && b_s_wvalid);
+      quiet[side] = moved ? 0 : quiet[side] + 1;
+      if (stepping[side]) begin
+        if (far_moved) begin
+          if (side == 0) u_b_mem.w_ready_pct = 0;
+          else u_a_mem.w_ready_pct = 0;
+          stepping[side] = 0;
+          quiet[side] = 0;
+        end
+      end else if (!held[side] && quiet[side] >= SettleCycles) begin
+        if (mid) begin
+          held[side] = 1;
+          w_beats_held[side] = side == 0 ? u_a_mgr.w_beats : u_b_mgr.w_beats;
+          $display("%0d: %s s_axi W stalled inside a burst, %0d far beats let through", cycle,
+                   name, steps[side]);
+        end else if (steps[side] == StepLimit) begin
+          fail_test($sformatf("%s s_axi W never stalled inside a burst", name));
+          return;
+        end else begin
+          steps[side]++;
+          stepping[side] = 1;
+          if (side == 0) u_b_mem.w_ready_pct = 100;
+          else u_a_mem.w_ready_pct = 100;
+          $display("%0d: %s s_axi W stalled between bursts, one far beat let through", cycle, name);
+        end
+      end
+    end
+    if (cycle - start > HoldLimit) begin
+      fail_test($sformatf("s_axi W not stalled inside a burst after %0d cycles", HoldLimit));
+      return;
+    end
+  end
+
+  // Stop both far R channels until each s_axi has a read part-delivered. A side without one gets
+  // one far beat at a time, which starts a burst or moves one on.
+  u_a_mem.r_gap_pct = 100;
+  u_b_mem.r_gap_pct = 100;
+  $display("%0d: far m_axi R stopped both ways", cycle);
+  held = '{0, 0};
+  stepping = '{0, 0};
+  quiet = '{0, 0};
+  steps = '{0, 0};
+  start = cycle;
+  while (!(held[0] && held[1])) begin
+    @(posedge clk);
+    for (int side = 0; side < 2; side++) begin
+      name = side == 0 ? "a" : "b";
+      moved = side == 0 ? (a_s_rvalid && a_s_rready) : (b_s_rvalid && b_s_rready);
+      far_moved = side == 0 ? (b_m_rvalid && b_m_rready) : (a_m_rvalid && a_m_rready);
+      quiet[side] = moved ? 0 : quiet[side] + 1;
+      if (stepping[side]) begin
+        if (far_moved) begin
+          if (side == 0) u_b_mem.r_gap_pct = 100;
+          else u_a_mem.r_gap_pct = 100;
+          stepping[side] = 0;
+          quiet[side] = 0;
+        end
+      end else if (!held[side] && quiet[side] >= SettleCycles) begin
+        partial_tags(name, partial, 2);
+        if (partial.size() != 0) begin
+          held[side] = 1;
+          $display("%0d: %s s_axi R idle with %0d reads part-delivered, %0d far beats let through",
+                   cycle, name, partial.size(), steps[side]);
+        end else if (steps[side] == StepLimit) begin
+          fail_test($sformatf("%s never had a read part-delivered", name));
+          return;
+        end else begin
+          steps[side]++;
+          stepping[side] = 1;
+          if (side == 0) u_b_mem.r_gap_pct = 0;
+          else u_a_mem.r_gap_pct = 0;
+          $display("%0d: %s s_axi R idle with no read part-delivered, one far beat let through",
+                   cycle, name);
+        end
+      end
+    end
+    if (cycle - start > HoldLimit) begin
+      fail_test($sformatf("no read part-delivered on both sides after %0d cycles", HoldLimit));
+      return;
+    end
+  end
+  report_outstanding("a");
+  report_outstanding("b");
+
+  // Kill the channel both ways
+  train_rise_a = 0;
+  train_rise_b = 0;
   u_ab.spoil_next = 32'h7FFF_FFFF;
   u_ba.spoil_next = 32'h7FFF_FFFF;
   $display("%0d: channel dead both ways", cycle);
+
+  // Restart the far memories once both receivers have asked for training. Every flit sent before
+  // the channel died has then arrived, so no credit or R beat reaches either s_axi again.
+  fork
+    wait_train_rise("a", 0, 2000, ok_a);
+    wait_train_rise("b", 0, 2000, ok_b);
+  join
+  u_a_mem.w_ready_pct = 100;
+  u_b_mem.w_ready_pct = 100;
+  u_a_mem.r_gap_pct   = 50;
+  u_b_mem.r_gap_pct   = 50;
+  $display("%0d: both sides asked for training, far memories running again", cycle);
 
   // Sample both sides before their clear
   resumed_write_a = -1;
@@ -1588,16 +1720,18 @@ task automatic test_link_fail_partial();
     begin
       wait_last_retrain("a", 100000);
       partial_tags("a", partial_a, 2);
-      $display("%0d: A has %0d part-delivered reads, W burst part-accepted %0b", cycle,
-               partial_a.size(), a_w_mid);
+      $display(
+          "%0d: A has %0d part-delivered reads, W burst part-accepted %0b, %0d W beats since its stall",
+          cycle, partial_a.size(), a_w_mid, u_a_mgr.w_beats - w_beats_held[0]);
       wait_status("a", STATUS_FAILED, 100000, ok_a);
       strict_a = cycle + longint'(ClearMargin);
     end
     begin
       wait_last_retrain("b", 100000);
       partial_tags("b", partial_b, 2);
-      $display("%0d: B has %0d part-delivered reads, W burst part-accepted %0b", cycle,
-               partial_b.size(), b_w_mid);
+      $display(
+          "%0d: B has %0d part-delivered reads, W burst part-accepted %0b, %0d W beats since its stall",
+          cycle, partial_b.size(), b_w_mid, u_b_mgr.w_beats - w_beats_held[1]);
       wait_status("b", STATUS_FAILED, 100000, ok_b);
       strict_b = cycle + longint'(ClearMargin);
     end
