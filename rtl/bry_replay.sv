@@ -456,6 +456,9 @@ module bry_replay #(
     end else begin
       if (try_resend) resend_on <= resend_on_after;
       if (nak_act) resend_on <= 1'b1;
+      // End a NAK resend when the link leaves RUN. The full resend after the retrain replaces it,
+      // and a stale resend would otherwise send one slot ahead of the oldest held flit.
+      if (!link.data_ok) resend_on <= 1'b0;
       nak_new <= !phase && nak_act;
       if (nak_act) begin
         nak_hold_on  <= 1'b1;

@@ -1140,6 +1140,8 @@ task automatic test_retrain_during_replay();
   reset_both();
   load_case();
   zero_slverr_watch = 1;
+  u_ab.check_runs   = 1;
+  u_ba.check_runs   = 1;
   link_up_both();
   train_rise_a = 0;
   train_rise_b = 0;
@@ -1186,6 +1188,12 @@ task automatic test_retrain_during_replay();
   check_session();
   report_loss(test_name);
   $display("%0d: A resent %0d flits in all", cycle, a_resends);
+  $display(
+      "MEASURE retrain_during_replay: A->B resend runs on the wire %0d NAK, %0d full (%0d run to their end), %0d either, wire errors %0d",
+      u_ab.runs_nak, u_ab.runs_full, u_ab.full_complete, u_ab.runs_either,
+      u_ab.order_errors + u_ba.order_errors);
+  if (u_ab.order_errors + u_ba.order_errors != 0) fail_test("resend check on the wire failed");
+  if (u_ab.runs_full + u_ab.runs_either == 0) fail_test("A sent no full resend after its retrain");
   expect_reg("a", CNT_RETRAIN, 1, "CNT_RETRAIN");
   expect_reg("b", CNT_RETRAIN, 0, "CNT_RETRAIN");
   expect_at_least("a", CNT_NAK_RX, 1, "CNT_NAK_RX");
