@@ -16,7 +16,7 @@ module bry_replay_cov #(
     input logic            take_resend,
     input logic [SeqW-1:0] held_span,
     input logic            resend_on,
-    input logic            retrain_req
+    input logic            data_ok
 );
 
   // Remember the last NAK acted on
@@ -65,7 +65,7 @@ module bry_replay_cov #(
 
   // A retrain while a selective resend runs
   c_retrain_in_resend :
-  cover property (@(posedge clk) disable iff (!rst_n) resend_on && retrain_req);
+  cover property (@(posedge clk) disable iff (!rst_n) resend_on && !data_ok);
 
 endmodule
 
@@ -86,5 +86,5 @@ bind bry_top bry_replay_cov #(
     .take_resend   (u_replay.take_resend),
     .held_span     (u_replay.held_span),
     .resend_on     (u_replay.resend_on),
-    .retrain_req   (u_replay.retrain_req)
+    .data_ok       (link.data_ok)
 );
