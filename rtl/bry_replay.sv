@@ -99,6 +99,11 @@ module bry_replay #(
   logic [TimeoutW-1:0] timeout_cnt;
   logic retrain_req;
 
+  // Run of flits resent recently
+  seq_t recent_from;
+  seq_t recent_next;
+  logic [HoldW-1:0] recent_wait;
+
   // Scan results from the row 0 cycle
   logic full_go_q;
   logic full_retrain_q;
@@ -209,12 +214,36 @@ module bry_replay #(
   seq_t sack_pos_d;
   seq_t sack_off;
 
-  assign sack_same = sack_seen && (peer_nak_seq == sack_nak);
-  assign sack_step = walk_sack ? sack_pos + 1'b1 : sack_pos;
+  assign sack_same  = sack_seen && (peer_nak_seq == sack_nak);
+  assign sack_step  = walk_sack ? sack_pos + 1'b1 : sack_pos;
   assign sack_pos_d = (sack_set && !sack_same) ? peer_nak_seq + 1'b1 : sack_step;
-  assign sack_off = sack_pos_d - peer_nak_seq - 1'b1;
+  assign sack_off   = sack_pos_d - peer_nak_seq - 1'b1;
 
-  assign nak_want = hdr_use && hdr_ok && peer_nak && !(nak_hold_on && (nak_hold_seq == peer_nak_seq));
+  // Trim a NAK against the run resent recently. A NAK inside the run was sent before the resend
+  // reached the far side. While a resend adds to the run, such a NAK waits for the next header.
+  logic recent_grow;
+  seq_t recent_span;
+  logic nak_near_recent;
+  logic nak_in_recent;
+  logic ack_in_recent;
+  logic recent_next_held;
+  logic nak_covered;
+  logic nak_trim;
+  seq_t nak_start;
+
+  assign recent_span = recent_next - recent_from;
+  assign nak_near_recent = (peer_nak_seq - recent_from) <= recent_span;
+  assign nak_in_recent = (peer_nak_seq - recent_from) < recent_span;
+  assign ack_in_recent = (peer_ack - recent_from) < recent_span;
+  assign recent_next_held = map_valid[recent_next[MapW-1:0]] &&
+      !(free_en && (free_idx == recent_next[MapW-1:0]));
+  assign nak_covered = (nak_in_recent && (peer_single || ack_in_recent)) ||
+      (nak_near_recent && recent_grow);
+  assign nak_trim = nak_in_recent && recent_next_held;
+  assign nak_start = nak_trim ? recent_next : peer_nak_seq;
+
+  assign nak_want = hdr_use && hdr_ok && peer_nak && !nak_covered &&
+      !(nak_hold_on && (nak_hold_seq == peer_nak_seq));
   assign nak_act = nak_want && !resend_busy;
 
   // Apply the timer settings, zero acting as one
@@ -320,6 +349,8 @@ module bry_replay #(
   end
 
   assign take_resend = try_resend && cand_found && !link.clear;
+  assign recent_grow = take_resend && (cand_seq == recent_next) &&
+      ({1'b0, recent_span} < (SeqW + 1)'(Window));
   assign resend_on_after = try_resend ? (cand_found && (cand_seq != end_seq)) : resend_on;
   assign resend_busy = phase ? resend_on_after : (resend_on || (full_go && retrain_req));
 
@@ -469,14 +500,39 @@ module bry_replay #(
 
   always_ff @(posedge clk) begin
     if (nak_act) begin
-      resend_pos   <= peer_nak_seq;
+      resend_pos   <= nak_start;
       resend_end   <= peer_single ? peer_nak_seq : peer_ack;
       nak_hold_seq <= peer_nak_seq;
     end else if (try_resend) begin
       if (cand_found) resend_pos <= cand_seq + 1'b1;
       resend_end <= end_seq;
     end
-    nak_entry <= map_entry[peer_nak_seq[MapW-1:0]];
+    nak_entry <= nak_trim ? map_entry[recent_next[MapW-1:0]] : map_entry[peer_nak_seq[MapW-1:0]];
+  end
+
+  // Track the run resent recently. Its first flit leaves NAK_HOLDOFF cycles after the NAK and each
+  // later one a slot after the one before, so no flit stays longer than NAK_HOLDOFF after its own
+  // resend. The run is emptied once the free walk passes it, so that a wrapped sequence never
+  // matches it.
+  always_ff @(posedge clk) begin
+    if (!rst_n || link.clear) begin
+      recent_from <= '0;
+      recent_next <= '0;
+      recent_wait <= '0;
+    end else if (nak_act && !nak_trim) begin
+      recent_from <= peer_nak_seq;
+      recent_next <= peer_nak_seq;
+      recent_wait <= holdoff_limit;
+    end else begin
+      if (recent_grow) recent_next <= recent_next + 1'b1;
+      if (recent_wait > HoldW'(1)) recent_wait <= recent_wait - 1'b1;
+
+      if ((recent_span != '0) && (base == recent_next)) begin
+        recent_from <= recent_next;
+      end else if ((recent_span != '0) && (recent_wait <= HoldW'(1)) && phase) begin
+        recent_from <= recent_from + 1'b1;
+      end
+    end
   end
 
   // Start full resends on replay timeout and retrain, with their own holdoff
