@@ -508,26 +508,28 @@ current ack, NAK and credit fields with their original sequence number.
 
 The sender also keeps the run of flits that it has resent recently, so that
 NAKs which the far side sent before a resend reached it do not start the
-resend again. The run starts at the ``nak_seq`` of a NAK that is acted on, and
-each flit that is resent next in sequence order joins it, whether a NAK or a
-full resend sends it. The first flit leaves the run ``NAK_HOLDOFF`` cycles
-after that NAK was acted on, at the next flit slot, and each later flit one
-flit slot after the flit before it. No flit therefore stays in the run longer
-than ``NAK_HOLDOFF`` after its own resend. The run is emptied when the far side
-acknowledges all of it, and it holds at most one send window of flits.
+resend again. A NAK outside the run that is acted on starts a new, empty run
+at its ``nak_seq``. Each flit that is resent next in sequence order joins the
+run, whether a NAK or a full resend sends it. The first flit leaves the run
+``NAK_HOLDOFF`` cycles after the NAK that started it was acted on, at the next
+flit slot, and each later flit one flit slot after the flit before it. No flit
+therefore stays in the run longer than ``NAK_HOLDOFF`` after its own resend.
+The run is emptied when the far side acknowledges all of it, and it holds at
+most one send window of flits. NAKs that meet the run are handled as follows:
 
 * A NAK whose ``nak_seq`` lies in the run is not acted on when it is SINGLE,
   or when it is RANGE and its ``ack`` lies in the run too.
 * A RANGE NAK whose ``nak_seq`` lies in the run and whose ``ack`` lies beyond
-  it resends only the flits from the end of the run to ``ack``, and the run
-  grows with them.
-* A NAK outside the run that is acted on starts a new run.
+  it resends only the flits from the end of the run to ``ack``. The run keeps
+  its timing and grows with them.
 * A NAK in the run, or for the flit just after it, waits for the next header
   when a flit joins the run in that cycle.
 
 The far side repeats a NAK in every header until its gap fills, so a resend
 that is lost on the link is NAK'd again and resent once its flit has left the
-run, or by the replay timeout. For the run to cover every NAK that is still on
+run, or by the replay timeout. Its next resend can therefore wait as long as
+``NAK_HOLDOFF`` after the NAK that started the run, plus one flit slot for each
+flit ahead of it in the run. For the run to cover every NAK that is still on
 its way, ``NAK_HOLDOFF`` must be at least the ack loop (31 + C, see `Replay
 timeout`_). A shorter setting is legal and costs only flits that are resent
 twice.
