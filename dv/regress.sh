@@ -41,9 +41,18 @@ run_one() {
 show() {
   local name=$1 seed=$2 build=${3:-$build}
   local log="$build/logs/${name}_${seed}.log"
-  grep -E "^(PASS|FAIL|MEASURE|STATS|[0-9]+ passed)|Assertion failed|%Error" "$log" | tail -n 14
-  read -r rc secs < "$log.rc"
+  grep -E "^(PASS|FAIL|MEASURE|STATS|[0-9]+ passed)|Assertion failed|%Error|%Fatal" "$log" | tail -n 14
+  if ! read -r rc secs < "$log.rc"; then
+    echo "regress: $name seed $seed left no exit code"
+    return 1
+  fi
   echo "regress: $name seed $seed exit $rc after $secs s"
+
+  # An assertion failure fails the test, whatever the error limit and the exit code
+  if [ "$rc" -eq 0 ] && grep -q -E "Assertion failed|%Error|%Fatal" "$log"; then
+    echo "regress: $name seed $seed logged an assertion failure or simulator error, counted as failed"
+    return 1
+  fi
   return "$rc"
 }
 

@@ -43,7 +43,10 @@ fi
 if [ "$test_name" = replay_storm ] && [ -z "${REF_RATE:-}" ]; then
     echo "run_test: error-free reference run of rd_stream seed $seed"
     mkdir -p "$tb_dir/cases"
-    "$0" rd_stream "$seed" 0 0 "$build" > "$tb_dir/cases/rd_stream.$seed.ref.log" 2>&1
+    if ! "$0" rd_stream "$seed" 0 0 "$build" > "$tb_dir/cases/rd_stream.$seed.ref.log" 2>&1; then
+        echo "FAIL $test_name: the error-free reference run failed, see $tb_dir/cases/rd_stream.$seed.ref.log"
+        exit 1
+    fi
     REF_RATE=$(sed -n 's/^MEASURE rd_stream: .* cycles \([0-9.]*\),.*/\1/p' \
         "$tb_dir/cases/rd_stream.$seed.ref.log")
     echo "run_test: error-free figure ${REF_RATE:-missing}"
@@ -59,10 +62,14 @@ if [ ! -x "$sim" ]; then
     exit 1
 fi
 log=$case_dir/sim.log
-rm -f "$case_dir/coverage.dat"
-"$sim" +TEST="$test_name" +SEED="$seed" +FLIT_ERR="$flit_err" +BYTE_ERR="$byte_err" \
-    +CASE="$case_dir" $dump_arg $ref_arg ${SIM_ARGS:-} +verilator+rand+reset+2 +verilator+seed+"$seed" \
-    +verilator+coverage+file+"$case_dir/coverage.dat" 2>&1 | tee "$log"
+status=$case_dir/sim.status
+rm -f "$case_dir/coverage.dat" "$status"
+{
+    "$sim" +TEST="$test_name" +SEED="$seed" +FLIT_ERR="$flit_err" +BYTE_ERR="$byte_err" \
+        +CASE="$case_dir" $dump_arg $ref_arg ${SIM_ARGS:-} +verilator+rand+reset+2 +verilator+seed+"$seed" \
+        +verilator+coverage+file+"$case_dir/coverage.dat" 2>&1
+    echo $? > "$status"
+} | tee "$log"
 
 # Check the dumped flits with the FEC and CRC reference
 if [ -n "$dump_arg" ]; then
@@ -80,11 +87,25 @@ if [ -n "$dump_arg" ]; then
     done
 fi
 
-# Pass only on the pass line
+# Pass only on the pass line of a clean exit with no assertion failure or simulator error.
+# With a raised +verilator+error+limit an assertion failure does not stop the run, so the log
+# is searched for it as well as the verdict.
+failures=$(grep -c "Assertion failed" "$log")
+errors=$(grep -E "%Error|%Fatal" "$log" | grep -c -v "Assertion failed")
+exit_code=$(cat "$status" 2>/dev/null || echo missing)
+if [ "$failures" -ne 0 ] || [ "$errors" -ne 0 ]; then
+    echo "FAIL $test_name: $failures assertion failures and $errors simulator error lines in $log"
+    exit 1
+fi
+if [ "$exit_code" != 0 ]; then
+    echo "FAIL $test_name: simulator exit code $exit_code"
+    exit 1
+fi
+if grep -q "^FAIL" "$log"; then
+    exit 1
+fi
 if grep -q "^PASS $test_name\$" "$log"; then
     exit 0
 fi
-if ! grep -q "^FAIL $test_name" "$log"; then
-    echo "FAIL $test_name: simulator stopped without a verdict, see $log"
-fi
+echo "FAIL $test_name: simulator stopped without a verdict, see $log"
 exit 1

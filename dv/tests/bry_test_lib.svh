@@ -43,20 +43,51 @@ function automatic int bfm_errors();
         u_b.u_s_axi_sva.errors + u_b.u_m_axi_sva.errors;
 endfunction
 
+// Count every $error and $fatal, also those that a raised +verilator+error+limit lets pass.
+// The simulator has no system function for its error count, so it is read from its context.
+function automatic int assertion_failures();
+  return $c32("Verilated::threadContextp()->errorCount()");
+endfunction
+
+int verdict_failures = 0;
+
+function automatic int wire_errors();
+  return u_ab.order_errors + u_ba.order_errors;
+endfunction
+
+function automatic string verdict_reason(int errors, int failures, int channel);
+  string tally;
+  tally = $sformatf("%0d assertion failures, %0d BFM errors, %0d wire check errors", failures,
+                    errors, channel);
+  if (fail_reason != "") return {fail_reason, " (", tally, ")"};
+  return {tally, ", first one above"};
+endfunction
+
 task automatic finish_test();
   int errors;
+  int failures;
+  int channel;
   errors = bfm_errors();
+  failures = assertion_failures();
+  channel = wire_errors();
+  verdict_failures = failures;
   u_ab.close_dump();
   u_ba.close_dump();
-  if (test_errors == 0 && errors == 0) begin
+  if (test_errors == 0 && errors == 0 && failures == 0 && channel == 0) begin
     $display("PASS %s", test_name);
-  end else if (fail_reason != "") begin
-    $display("FAIL %s: %s (%0d more BFM errors)", test_name, fail_reason, errors);
   end else begin
-    $display("FAIL %s: %0d BFM errors, first one above", test_name, errors);
+    $display("FAIL %s: %s", test_name, verdict_reason(errors, failures, channel));
   end
   $finish;
 endtask
+
+// Catch an assertion that fails after the verdict, in the cycle of $finish
+final begin
+  if (assertion_failures() > verdict_failures) begin
+    $display("FAIL %s: %0d assertion failures by the end of the run", test_name,
+             assertion_failures());
+  end
+end
 
 // Hold both resets, then release them together
 task automatic reset_both();
