@@ -16,7 +16,8 @@ module bry_phy_channel #(
     output logic          hdr_valid,
     output logic [  47:0] hdr,
     input  logic          rev_hdr_valid,
-    input  logic [  47:0] rev_hdr
+    input  logic [  47:0] rev_hdr,
+    input  logic          rev_sos
 );
 
   localparam int SeqSpace = 1024;
@@ -102,32 +103,58 @@ module bry_phy_channel #(
   longint run_start = 0;
 
   // Resend runs against the resend rules. A run is the resends between two NULL or new DATA
-  // flits, or a resend that does not continue the one before. A NAK run stays inside a range
-  // that a NAK named, a full resend starts at the oldest held flit, and no run passes over a
-  // held flit that no header has freed. The end of a full resend is checked some cycles late,
-  // so that a retrain that cuts it short can cancel the check.
+  // flits, or a resend that does not continue the one before. A NAK run answers a NAK seen at
+  // most resend_margin cycles earlier whose holdoff has run out, and walks that NAK's range in
+  // order. A full resend is due after a replay timeout or a retrain, once the full-resend holdoff
+  // has run out, and walks every held flit from the oldest. A run passes over or stops short of
+  // a held flit only once a header has freed it. A run that stops short is checked RunEndDelay
+  // cycles later, because the retrain or link drop that may have ended it shows on the wire only
+  // after the last resent flit.
   localparam int RunNak = 1;
   localparam int RunFull = 2;
   localparam int RunEither = 3;
   localparam int RunEndDelay = 64;
+  localparam int HoldoffSlack = 4;
+
+  typedef struct {
+    int nak_seq;
+    int last_seq;
+    longint seen;
+  } nak_note_t;
+
+  typedef struct {
+    int kind;
+    int first_seq;
+    int from_seq;
+    int to_seq;
+    longint began;
+    longint stopped;
+  } end_check_t;
+
   bit check_runs = 0;
+  int nak_holdoff = 256;
   bit run_open = 0;
   int run_kind = 0;
   int run_first = 0;
   int run_last = 0;
   int run_end = 0;
+  int run_nak_seq = 0;
   int run_nak_end = 0;
+  int run_nak_due = 0;
   int run_length = 0;
   longint run_began = 0;
   bit run_overtaken = 0;
   bit run_overtaken_held = 0;
+  bit run_flagged = 0;
   bit retrain_open = 0;
-  int nak_end[SeqSpace];
-  bit end_due = 0;
-  longint end_at = 0;
-  int end_from = 0;
-  int end_to = 0;
-  longint end_began = 0;
+  bit retrain_reported = 0;
+  bit listening = 1;
+  longint retrain_at = -1;
+  longint full_began = -1;
+  int nak_acted = -1;
+  longint nak_acted_at = -1;
+  nak_note_t nak_notes[$];
+  end_check_t end_checks[$];
   longint runs_nak = 0;
   longint runs_full = 0;
   longint runs_either = 0;
@@ -135,6 +162,9 @@ module bry_phy_channel #(
   longint full_complete = 0;
   longint end_overtakes = 0;
   longint end_overtakes_held = 0;
+  longint end_cancels = 0;
+  longint end_cancel_gap = 0;
+  longint retrains_held_off = 0;
   longint progress_times[$];
 
   // Loss recovery and header records
@@ -244,7 +274,6 @@ module bry_phy_channel #(
     rx_data = '0;
     hdr_valid = 1'b0;
     hdr = '0;
-    for (int i = 0; i < SeqSpace; i++) nak_end[i] = -1;
     if ($test$plusargs("CHECK_RUNS")) check_runs = 1;
     for (int i = 0; i < MaxDelay; i++) begin
       line_valid[i] = 1'b0;
@@ -339,6 +368,9 @@ module bry_phy_channel #(
           "%s: resend runs checked: %0d NAK, %0d full (%0d flits, %0d to their end), %0d either; %0d stopped short of their end by an ack past it, %0d of them with flits held beyond it",
           Name, runs_nak, runs_full, full_flits, full_complete, runs_either, end_overtakes,
           end_overtakes_held);
+      $display(
+          "%s: %0d end checks cancelled by a retrain or link drop, the latest %0d cycles after its run stopped; %0d retrains inside the full-resend holdoff",
+          Name, end_cancels, end_cancel_gap, retrains_held_off);
     end
   endtask
 
@@ -416,10 +448,12 @@ module bry_phy_channel #(
     in_run = 0;
     tail_valid = 0;
     nulls_since_data = 0;
-    for (int i = 0; i < SeqSpace; i++) nak_end[i] = -1;
     run_open = 0;
-    end_due = 0;
+    cancel_end_checks();
+    nak_notes.delete();
     retrain_open = 0;
+    full_began = -1;
+    nak_acted = -1;
   endfunction
 
   // Mark one held flit as freed, and count it when it overtakes a running resend
@@ -510,11 +544,16 @@ module bry_phy_channel #(
     return progress_times[0];
   endfunction
 
-  // Record the widest range that a NAK of this sequence has named
+  // Note a NAK header for the runs that may answer it
   function automatic void note_nak(int nak_seq, int last);
-    int widest;
-    widest = nak_end[nak_seq] < 0 ? -1 : seq_distance(nak_seq, nak_end[nak_seq]);
-    if (seq_distance(nak_seq, last) > widest) nak_end[nak_seq] = last;
+    nak_notes.push_back('{nak_seq, last, cycle});
+    prune_naks();
+  endfunction
+
+  function automatic void prune_naks();
+    while (nak_notes.size() != 0 && nak_notes[0].seen < cycle - resend_margin) begin
+      void'(nak_notes.pop_front());
+    end
   endfunction
 
   // Give the distance from the first flit of the open run to its range end
@@ -535,11 +574,33 @@ module bry_phy_channel #(
     end
   endfunction
 
-  // A retrain replaces a running resend and is followed by a full resend
+  // Drop the end checks of runs that a retrain or a link drop has ended
+  function automatic void cancel_end_checks();
+    foreach (end_checks[i]) begin
+      end_cancels++;
+      if (cycle - end_checks[i].stopped > end_cancel_gap) begin
+        end_cancel_gap = cycle - end_checks[i].stopped;
+      end
+    end
+    end_checks.delete();
+  endfunction
+
+  // A retrain replaces a running resend. It owes a full resend unless the full-resend holdoff
+  // still runs, in which case no resend is owed. The transmitter's own receiver takes no header
+  // from the retrain start until it aligns on the first start of stream after training.
   function automatic void retrain_started();
-    retrain_open = 1;
     run_open = 0;
-    end_due = 0;
+    listening = 0;
+    retrain_reported = 0;
+    cancel_end_checks();
+    if (!session_live) return;
+    if (full_began >= 0 && cycle - full_began < nak_holdoff - HoldoffSlack) begin
+      retrains_held_off++;
+      return;
+    end
+    retrain_open = 1;
+    retrain_at   = cycle;
+    full_began   = cycle;
   endfunction
 
   // A held flit that was sent before the run and never freed must not be passed over
@@ -547,25 +608,54 @@ module bry_phy_channel #(
     return seq_sent[seq] && first_sent[seq] < began && !(freed_at[seq] >= 0 && freed_at[seq] <= by);
   endfunction
 
-  // Check that every held flit left after a full resend was freed before it ended
-  function automatic void check_full_end();
-    end_due = 0;
-    for (int s = end_from;; s = (s + 1) % SeqSpace) begin
-      if (held_unfreed(s, end_began, end_at)) begin
+  // Find the oldest held flit before seq that no header has freed, or seq when there is none
+  function automatic int held_before(int seq);
+    if (seq_distance(oldest, seq) > seq_distance(oldest, next_seq)) return seq;
+    for (int s = oldest; s != seq; s = (s + 1) % SeqSpace) begin
+      if (held_unfreed(s, cycle, cycle)) return s;
+    end
+    return seq;
+  endfunction
+
+  function automatic string run_name(int kind);
+    if (kind == RunNak) return "NAK run";
+    if (kind == RunFull) return "full resend";
+    return "NAK run or full resend";
+  endfunction
+
+  // Check that a run that stopped short left only flits that a header had freed
+  function automatic void check_end(end_check_t check);
+    for (int s = check.from_seq;; s = (s + 1) % SeqSpace) begin
+      if (held_unfreed(s, check.began, check.stopped)) begin
         order_error($sformatf(
-                    "full resend begun at %0d ended in cycle %0d before held flit %0d, which no header had freed",
-                    end_began,
-                    end_at,
+                    "%s from %0d begun at %0d stopped in cycle %0d short of its end %0d, before held flit %0d, which no header had freed",
+                    run_name(
+                        check.kind
+                    ),
+                    check.first_seq,
+                    check.began,
+                    check.stopped,
+                    check.to_seq,
                     s
                     ));
         break;
       end
-      if (s == end_to) break;
+      if (s == check.to_seq) break;
+    end
+  endfunction
+
+  // Run the end checks that are due, and drop them when the transmitter stops
+  function automatic void watch_end_checks();
+    if (!tx_valid) cancel_end_checks();
+    while (end_checks.size() != 0 && cycle - end_checks[0].stopped >= RunEndDelay) begin
+      check_end(end_checks.pop_front());
     end
   endfunction
 
   // Close the open run at a NULL flit, a new DATA flit or the start of another run
   function automatic void run_break();
+    int due;
+    end_check_t check;
     if (!run_open) return;
     run_open = 0;
     if (run_overtaken && seq_distance(run_first, run_last) < run_span()) begin
@@ -575,47 +665,104 @@ module bry_phy_channel #(
     if (run_kind == RunFull) begin
       full_flits += run_length;
       if (run_last == run_end) full_complete++;
-      if (end_due) check_full_end();
-      if (seq_distance(run_first, run_last) < seq_distance(run_first, run_end)) begin
-        end_due   = 1;
-        end_at    = cycle;
-        end_from  = (run_last + 1) % SeqSpace;
-        end_to    = run_end;
-        end_began = run_began;
-      end
+      due = run_end;
+    end else begin
+      due = run_nak_due;
+    end
+    if (!run_flagged && seq_distance(run_first, run_last) < seq_distance(run_first, due)) begin
+      check.kind = run_kind;
+      check.first_seq = run_first;
+      check.from_seq = (run_last + 1) % SeqSpace;
+      check.to_seq = due;
+      check.began = run_began;
+      check.stopped = cycle;
+      end_checks.push_back(check);
     end
   endfunction
 
-  // Start a run: a NAK must have named its first flit, or a full resend must be due and start
-  // at the oldest held flit
+  // Find the NAKs that a run starting at seq may answer. The NAK was seen at most resend_margin
+  // cycles ago, its range holds seq, every held flit before seq in that range has been freed,
+  // and its holdoff has run out. Keep the narrowest and the widest range end.
+  function automatic bit nak_answer(int seq, output bit held_off);
+    bit found;
+    bit clear;
+    int first;
+    int last;
+    found = 0;
+    held_off = 0;
+    prune_naks();
+    foreach (nak_notes[i]) begin
+      first = nak_notes[i].nak_seq;
+      last  = nak_notes[i].last_seq;
+      if (seq_distance(first, seq) > seq_distance(first, last)) continue;
+      clear = 1;
+      for (int s = first; s != seq; s = (s + 1) % SeqSpace) begin
+        if (held_unfreed(s, cycle, cycle)) clear = 0;
+      end
+      if (!clear) continue;
+      if (first == nak_acted && cycle - nak_acted_at < nak_holdoff - HoldoffSlack) begin
+        held_off = 1;
+        continue;
+      end
+      if (!found || seq_distance(seq, last) > seq_distance(seq, run_nak_end)) run_nak_end = last;
+      if (!found || seq_distance(seq, last) < seq_distance(seq, run_nak_due)) run_nak_due = last;
+      if (!found || first == seq) run_nak_seq = first;
+      found = 1;
+    end
+    return found;
+  endfunction
+
+  // Start a run. A NAK run answers a NAK. A full resend starts at the oldest held flit once a
+  // replay timeout or a retrain has made it due, and after a retrain nothing else may go first.
+  // A run that fails here may continue in order to the last flit sent without another error.
   function automatic void run_begin(int seq);
     bit may_nak;
     bit may_full;
-    int passed;
-    may_nak  = nak_end[seq] >= 0;
-    may_full = retrain_open || cycle - settled_progress() >= replay_timeout - resend_margin;
-    passed   = -1;
-    if (seq_distance(oldest, seq) < seq_distance(oldest, next_seq)) begin
-      for (int s = oldest; s != seq; s = (s + 1) % SeqSpace) begin
-        if (held_unfreed(s, cycle, cycle)) begin
-          passed = s;
-          break;
-        end
-      end
-    end
-    if (may_full && passed >= 0) begin
-      if (!may_nak) begin
-        order_error($sformatf(
-                    "full resend starts at %0d and passes over held flit %0d, which no header had freed",
-                    seq,
-                    passed
-                    ));
-      end
-      may_full = 0;
-    end else if (!may_nak && !may_full) begin
-      order_error(
-          $sformatf(
-          "DATA %0d resent, but no NAK named it and no replay timeout or retrain was due", seq));
+    bit timer_due;
+    bit held_off;
+    int held;
+    longint base;
+    may_nak = nak_answer(seq, held_off);
+    held = held_before(seq);
+    base = settled_progress();
+    if (full_began > base) base = full_began;
+    timer_due = cycle - base >= replay_timeout - resend_margin &&
+        (full_began < 0 || cycle - full_began >= nak_holdoff - HoldoffSlack);
+    may_full = 0;
+    run_flagged = 1;
+    if (retrain_open && held != seq) begin
+      order_error($sformatf(
+                  "DATA %0d resent after the retrain at %0d, before the full resend from the oldest held flit %0d",
+                  seq,
+                  retrain_at,
+                  held
+                  ));
+    end else if (retrain_open) begin
+      may_nak = 0;
+      may_full = 1;
+      run_flagged = 0;
+    end else if (timer_due && held == seq) begin
+      may_full = 1;
+      run_flagged = 0;
+    end else if (may_nak) begin
+      run_flagged = 0;
+    end else if (timer_due) begin
+      order_error($sformatf("full resend starts at %0d, not at the oldest held flit %0d", seq, held
+                  ));
+    end else if (held_off) begin
+      order_error($sformatf(
+                  "DATA %0d resent for NAK %0d again %0d cycles after the last resend for it, NAK_HOLDOFF %0d",
+                  seq,
+                  nak_acted,
+                  cycle - nak_acted_at,
+                  nak_holdoff
+                  ));
+    end else begin
+      order_error($sformatf(
+                  "DATA %0d resent, but no NAK of the last %0d cycles named it and no replay timeout or retrain was due",
+                  seq,
+                  resend_margin
+                  ));
     end
     run_open = 1;
     run_first = seq;
@@ -625,24 +772,38 @@ module bry_phy_channel #(
     run_overtaken = 0;
     run_overtaken_held = 0;
     run_end = (next_seq + SeqSpace - 1) % SeqSpace;
-    run_nak_end = may_nak ? nak_end[seq] : seq;
+    if (!may_nak) begin
+      run_nak_seq = seq;
+      run_nak_end = run_flagged ? run_end : seq;
+      run_nak_due = seq;
+    end
     if (may_nak && may_full) begin
       run_kind = RunEither;
       runs_either++;
     end else if (may_full) begin
       run_kind = RunFull;
       runs_full++;
+      if (!retrain_open) full_began = cycle;
+      retrain_open = 0;
     end else begin
       run_kind = RunNak;
       runs_nak++;
+      if (may_nak) begin
+        nak_acted = run_nak_seq;
+        nak_acted_at = cycle;
+      end
     end
-    if (may_full) retrain_open = 0;
   endfunction
 
   // Check one resend against the open run, or start a run with it
   function automatic void run_resend(int seq);
     int step;
     int reach;
+    if (freed_at[seq] >= 0 && cycle - freed_at[seq] > resend_margin) begin
+      order_error($sformatf(
+                  "DATA %0d resent %0d cycles after a header freed it", seq, cycle - freed_at[seq]
+                  ));
+    end
     step  = seq_distance(run_last, seq);
     reach = seq_distance(run_first, seq);
     if (run_open && step != 0 && step < SeqSpace / 2 && first_sent[seq] < run_began &&
@@ -663,6 +824,7 @@ module bry_phy_channel #(
         run_kind = RunFull;
         runs_either--;
         runs_full++;
+        full_began = run_began;
       end
       run_last = seq;
       run_length++;
@@ -670,6 +832,25 @@ module bry_phy_channel #(
     end
     run_break();
     run_begin(seq);
+  endfunction
+
+  // A new DATA flit ends the open run. After a retrain it may go only once nothing is held.
+  function automatic void run_new_data(int seq);
+    int held;
+    run_break();
+    if (!retrain_open) return;
+    held = held_before(seq);
+    if (held == seq) begin
+      retrain_open = 0;
+    end else if (check_runs && !retrain_reported) begin
+      retrain_reported = 1;
+      order_error($sformatf(
+                  "new DATA %0d sent after the retrain at %0d while held flit %0d waited for the full resend",
+                  seq,
+                  retrain_at,
+                  held
+                  ));
+    end
   endfunction
 
   // Check one DATA flit against what was sent and freed
@@ -683,8 +864,7 @@ module bry_phy_channel #(
       resent_at[seq] = -1;
       nak_asked[seq] = 0;
       in_run = 0;
-      nak_end[seq] = -1;
-      run_break();
+      run_new_data(seq);
       if (seq_distance(oldest, seq) + 1 > window_max) window_max = seq_distance(oldest, seq) + 1;
       if (check_order && seq_distance(oldest, seq) + 1 > Window) begin
         order_error($sformatf(
@@ -819,7 +999,7 @@ module bry_phy_channel #(
     int read_ptr;
 
     cycle <= cycle + 1;
-    if (end_due && cycle - end_at >= RunEndDelay) check_full_end();
+    watch_end_checks();
 
     // Train done follows a new train request after a while. A held PHY drops it and
     // finishes training only after the hold ends.
@@ -974,9 +1154,10 @@ module bry_phy_channel #(
     write_ptr = (write_ptr + 1) % MaxDelay;
 
     // Headers delivered to the transmitter
+    if (rev_sos && train_done && !train_req) listening = 1;
     if (rev_hdr_valid) begin
       observe_ack(rev_hdr);
-      if (rev_hdr[2:1] == StateRun && session_live) observe_frees(rev_hdr);
+      if (rev_hdr[2:1] == StateRun && session_live && listening) observe_frees(rev_hdr);
     end
   end
 

@@ -664,7 +664,8 @@ module bry_tb_top #(
       .hdr_valid    (ab_hdr_valid),
       .hdr          (ab_hdr),
       .rev_hdr_valid(ba_hdr_valid),
-      .rev_hdr      (ba_hdr)
+      .rev_hdr      (ba_hdr),
+      .rev_sos      (a_phy_rx_sos)
   );
 
   bry_phy_channel #(
@@ -682,7 +683,8 @@ module bry_tb_top #(
       .hdr_valid    (ba_hdr_valid),
       .hdr          (ba_hdr),
       .rev_hdr_valid(ab_hdr_valid),
-      .rev_hdr      (ab_hdr)
+      .rev_hdr      (ab_hdr),
+      .rev_sos      (b_phy_rx_sos)
   );
 
   // Test library and cases
