@@ -5,7 +5,9 @@
 # to REGRESS_JOBS at a time. A line marked "known" is a listed known issue: it
 # runs and its result is printed, but it does not count towards the failures.
 # A line with DEPTH=N or REORDER_DEPTH=N fields runs on the simulator that make
-# builds with those settings, in its own folder under BUILD_ROOT.
+# builds with those settings, in its own folder under BUILD_ROOT. A line with
+# FLIT_DUMP=N dumps N flits each way and checks them with the FEC and CRC
+# reference.
 set -u
 cd "$(dirname "$0")/.."
 
@@ -23,14 +25,14 @@ source dv/list_fields.sh
 
 # Run one test into its own log and record its exit code
 run_one() {
-  local name=$1 kind=$2 seed=$3 flit_err=$4 byte_err=$5 build=${6:-$build}
+  local name=$1 kind=$2 seed=$3 flit_err=$4 byte_err=$5 build=${6:-$build} dump=${7-${FLIT_DUMP:-}}
   local log="$build/logs/${name}_${seed}.log"
   local start=$SECONDS
   mkdir -p "$build/logs"
   if [ "$kind" = unit ]; then
     bash "dv/unit/${name%_unit}/run.sh" "$build/unit/${name%_unit}" "$seed" > "$log" 2>&1
   else
-    bash dv/run_test.sh "$name" "$seed" "$flit_err" "$byte_err" "$build" > "$log" 2>&1
+    FLIT_DUMP=$dump bash dv/run_test.sh "$name" "$seed" "$flit_err" "$byte_err" "$build" > "$log" 2>&1
   fi
   local rc=$?
   echo "$rc $((SECONDS - start))" > "$log.rc"
@@ -74,14 +76,15 @@ while read -r name kind seed flit_err byte_err fields; do
     echo "regress: no simulator at $line_build for $name, run make test without TEST to build it"
     exit 1
   fi
-  entries+=("$name $kind $seed $flit_err $byte_err ${line_status:--} $line_build")
+  entries+=("$name $kind $seed $flit_err $byte_err ${line_status:--} $line_build ${line_dump:--}")
 done < "$list"
 
 running=0
 for entry in "${entries[@]}"; do
   set -- $entry
-  echo "regress: starting $1 seed $3${7:+ in $7}"
-  run_one "$1" "$2" "$3" "$4" "$5" "$7" &
+  dump=${8#-}
+  echo "regress: starting $1 seed $3${7:+ in $7}${dump:+, dumping $dump flits}"
+  run_one "$1" "$2" "$3" "$4" "$5" "$7" "$dump" &
   running=$((running + 1))
   if [ "$running" -ge "$jobs" ]; then
     wait -n
