@@ -13,6 +13,9 @@ module bry_phy_channel #(
     output logic          rx_valid,
     output logic          rx_sos,
     output logic [1023:0] rx_data,
+    input  logic          rx_rst_n,
+    input  logic          rx_train_req,
+    input  logic          rx_tx_valid,
     output logic          hdr_valid,
     output logic [  47:0] hdr,
     input  logic          rev_hdr_valid,
@@ -159,6 +162,41 @@ module bry_phy_channel #(
   longint loop_min = 0;
   longint loop_max = 0;
 
+  // Receiver state and expected counters
+  localparam int QuietCycles = 1024;
+  localparam int RxOff = 0;
+  localparam int RxTrain = 1;
+  localparam int RxAlign = 2;
+  localparam int RxUp = 3;
+
+  bit flit_bad = 0;
+  int flit_fixed = 0;
+  logic rx_first = 1'b0;
+  logic rx_bad = 1'b0;
+  int rx_fixed = 0;
+  int rx_state = RxOff;
+  longint quiet_end = 0;
+  bit open_flit = 0;
+  bit open_aligned = 0;
+  bit open_bad = 0;
+  int open_fixed = 0;
+  longint open_cycle = 0;
+  int open_state = RxOff;
+  bit count_trace = 0;
+
+  // Counts since the receiver's last reset, which clears its counters
+  longint counted_bad = 0;
+  longint counted_fixed = 0;
+
+  // Totals over the run, for the report
+  longint arrived_bad = 0;
+  longint arrived_fixed = 0;
+  longint unaligned_bad = 0;
+  longint unaligned_fixed = 0;
+  longint cut_flits = 0;
+  longint unaligned_first = -1;
+  longint unaligned_last = -1;
+
   // Flit dump for the FEC and CRC check
   int dump_fd = 0;
   int dump_limit = 0;
@@ -184,7 +222,7 @@ module bry_phy_channel #(
       wire_bytes[128*which_half+b] = corrupted[wire_bit(b)+:8];
     end
     if (!which_half || dump_fd == 0 || dumped >= dump_limit) return;
-    text = $sformatf("F %0d ", flit_spoiled ? 2 : flips.size() != 0 ? 1 : 0);
+    text = $sformatf("F %0d ", flit_bad ? 2 : flit_fixed != 0 ? 1 : 0);
     for (int i = 0; i < 256; i++) text = {text, $sformatf("%02h", sent_bytes[i])};
     text = {text, " "};
     for (int i = 0; i < 256; i++) text = {text, $sformatf("%02h", wire_bytes[i])};
@@ -198,6 +236,9 @@ module bry_phy_channel #(
   logic [1023:0] line_data[MaxDelay];
   logic line_header[MaxDelay];
   logic [47:0] line_hdr[MaxDelay];
+  bit line_first[MaxDelay];
+  bit line_bad[MaxDelay];
+  int line_fixed[MaxDelay];
   int write_ptr = 0;
 
   // Ingress alignment and the errors of the current flit
@@ -252,6 +293,9 @@ module bry_phy_channel #(
       line_data[i] = '0;
       line_header[i] = 1'b0;
       line_hdr[i] = '0;
+      line_first[i] = 0;
+      line_bad[i] = 0;
+      line_fixed[i] = 0;
     end
   end
 
@@ -417,8 +461,18 @@ module bry_phy_channel #(
   endfunction
 
   task automatic report();
+    string span;
+    span = "";
+    if (unaligned_first >= 0) begin
+      span = $sformatf(" (cycles %0d to %0d)", unaligned_first, unaligned_last);
+    end
     $display("%s: flits %0d, DATA %0d, spoiled %0d, dropped %0d, byte errors %0d (%0d lane bursts)",
              Name, flits, data_flits, spoiled, dropped, byte_errors, burst_errors);
+    $display(
+        "%s: at the receiver %0d bad flits (%0d of them cut short) and %0d bytes to correct, of which %0d bad and %0d bytes came before it was aligned%s",
+        Name, arrived_bad, cut_flits, arrived_fixed, unaligned_bad, unaligned_fixed, span);
+    $display("%s: expected CNT_BAD_FLIT %0d, CNT_CORRECTED %0d since the receiver's reset", Name,
+             counted_bad, counted_fixed);
     if (loop_count != 0) begin
       $display(
           "MEASURE %s: ack loop over %0d flits: min %0d, mean %0.1f, max %0d cycles (one-way delay %0d)",
@@ -872,6 +926,8 @@ module bry_phy_channel #(
       spoiled++;
     end
     line_header[tail_ptr[0]] = 1'b0;
+    line_bad[tail_ptr[0]] = !tail_drop;
+    line_fixed[tail_ptr[0]] = 0;
     tail_lost = 1;
     tail_loss--;
     note_loss(tail_seq, tail_cycle);
@@ -1019,6 +1075,7 @@ module bry_phy_channel #(
           spoiled++;
         end
         if (byte_err > 0 && $urandom_range(byte_err - 1) == 0) add_byte_error();
+        classify_flit(flit_bad, flit_fixed);
 
         // Forge the armed header fields
         if (forge_armed && header[2:1] == StateRun && !flit_spoiled && !flit_dropped) begin
@@ -1069,18 +1126,122 @@ module bry_phy_channel #(
     line_data[write_ptr] = data;
     line_header[write_ptr] = is_header && !flit_spoiled && !flit_dropped;
     line_hdr[write_ptr] = header;
+    line_first[write_ptr] = is_header && !flit_dropped;
+    line_bad[write_ptr] = is_header && flit_bad;
+    line_fixed[write_ptr] = is_header ? flit_fixed : 0;
     read_ptr = (write_ptr + MaxDelay - (delay - 1)) % MaxDelay;
     rx_valid <= line_valid[read_ptr];
     rx_sos <= line_sos[read_ptr];
     rx_data <= line_data[read_ptr];
     hdr_valid <= line_header[read_ptr];
     hdr <= line_hdr[read_ptr];
+    rx_first <= line_first[read_ptr];
+    rx_bad <= line_bad[read_ptr];
+    rx_fixed <= line_fixed[read_ptr];
     write_ptr = (write_ptr + 1) % MaxDelay;
 
     // Headers delivered to the transmitter
     if (rev_hdr_valid) begin
       observe_ack(rev_hdr);
       if (rev_hdr[2:1] == StateRun && session_live) observe_frees(rev_hdr);
+    end
+  end
+
+  // Outcome of the chosen errors at the receiver. A codeword with two or more wrong bytes fails
+  // the flit, as the CRC catches a miscorrection, and every other codeword with one wrong byte is
+  // corrected. Flips of one byte are combined first, because two of them can cancel.
+  function automatic void classify_flit(output bit bad, output int fixed);
+    logic [7:0] net[FlitBytes];
+    int wrong[Codewords];
+    foreach (net[i]) net[i] = '0;
+    foreach (wrong[c]) wrong[c] = 0;
+    foreach (flips[i]) net[flips[i].byte_index] ^= flips[i].mask;
+    foreach (net[i]) if (net[i] != '0) wrong[i%Codewords]++;
+    bad   = 0;
+    fixed = 0;
+    foreach (wrong[c]) begin
+      if (wrong[c] > 1) bad = 1;
+      else fixed += wrong[c];
+    end
+    if (bad) fixed = 0;
+  endfunction
+
+  // Flits at the receiver
+  //
+  // The counters take a flit only while the receiver is aligned. Its state is followed from its
+  // own pins: TRAIN while phy_train_req is high, ALIGN once it falls, and UP from the first half
+  // marked with phy_rx_sos that it sees while it transmits, after the quiet time that follows a
+  // reset. A receiver that stops transmitting in UP is DISABLED or FAILED. A fall of rx_valid
+  // after a half 0 makes that flit bad.
+  initial if ($test$plusargs("COUNT_TRACE")) count_trace = 1;
+
+  function automatic string rx_state_name(int state);
+    case (state)
+      RxTrain: return "TRAIN";
+      RxAlign: return "ALIGN";
+      RxUp: return "UP";
+      default: return "DISABLED";
+    endcase
+  endfunction
+
+  // Count one flit whose half 0 reached the receiver in open_cycle
+  function automatic void count_flit(bit cut);
+    bit bad;
+    string kind;
+    string place;
+    bad = open_bad || cut;
+    if (cut) cut_flits++;
+    if (bad) arrived_bad++;
+    else arrived_fixed += longint'(open_fixed);
+    if (open_aligned) begin
+      if (bad) counted_bad++;
+      else counted_fixed += longint'(open_fixed);
+    end else if (bad || open_fixed != 0) begin
+      if (bad) unaligned_bad++;
+      else unaligned_fixed += longint'(open_fixed);
+      if (unaligned_first < 0) unaligned_first = open_cycle;
+      unaligned_last = open_cycle;
+    end
+    if (count_trace && (bad || open_fixed != 0)) begin
+      kind  = "correctable flit";
+      place = "aligned";
+      if (bad) kind = "bad flit";
+      if (cut) kind = "bad flit, valid fell after half 0,";
+      if (!open_aligned) place = {"not aligned, in ", rx_state_name(open_state)};
+      $display("%0d %s: %s at the receiver, %0d bytes to correct, receiver %s", open_cycle, Name,
+               kind, bad ? 0 : open_fixed, place);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    // Follow the receiver's state
+    if (!rx_rst_n) begin
+      rx_state = RxOff;
+      quiet_end = cycle + 1 + longint'(QuietCycles);
+      counted_bad = 0;
+      counted_fixed = 0;
+      open_flit = 0;
+    end else begin
+      if (rx_train_req) rx_state = RxTrain;
+      else if (rx_state == RxTrain) rx_state = RxAlign;
+      else if (rx_state == RxUp && !rx_tx_valid) rx_state = RxOff;
+      if (rx_state == RxAlign && rx_tx_valid && rx_valid && rx_sos && cycle >= quiet_end) begin
+        rx_state = RxUp;
+      end
+    end
+
+    // Close the flit of the last half 0, and open one on a new half 0
+    if (open_flit) begin
+      open_flit = 0;
+      count_flit(!rx_valid);
+    end
+    if (rx_rst_n && rx_valid && rx_first) begin
+      open_flit = 1;
+      open_aligned = rx_state == RxUp;
+      open_state = rx_state;
+      open_bad = rx_bad;
+      open_fixed = rx_fixed;
+      open_cycle = cycle;
     end
   end
 

@@ -161,22 +161,99 @@ task automatic check_traffic();
   expect_reg("b", CNT_ILLEGAL_BURST, counts["illegal_b"], "CNT_ILLEGAL_BURST");
   u_ab.report();
   u_ba.report();
-  if (flit_err != 0 || byte_err != 0) begin
-    logic [31:0] bad;
-    logic [31:0] corrected;
-    u_b_apb.apb_read(CNT_BAD_FLIT, bad);
-    u_b_apb.apb_read(CNT_CORRECTED, corrected);
-    $display("%0d: B counted %0d bad flits and %0d corrected bytes", cycle, bad, corrected);
-    u_a_apb.apb_read(CNT_BAD_FLIT, bad);
-    u_a_apb.apb_read(CNT_CORRECTED, corrected);
-    $display("%0d: A counted %0d bad flits and %0d corrected bytes", cycle, bad, corrected);
-  end
+  if (flit_err != 0 || byte_err != 0) check_flit_counters();
   if (flit_err == 0 && byte_err == 0) begin
     expect_reg("a", ERR_CNT, counts["illegal_a"], "ERR_CNT");
     expect_reg("b", ERR_CNT, counts["illegal_b"], "ERR_CNT");
     expect_reg("a", CNT_BAD_FLIT, 0, "CNT_BAD_FLIT");
     expect_reg("b", CNT_BAD_FLIT, 0, "CNT_BAD_FLIT");
   end
+endtask
+
+// Error counters against the flits that each channel delivered while the receiver was aligned
+localparam logic [11:0] CntPeerReset = 12'h064;
+
+// A flit reaches the counters about ten cycles after its half 0 is on phy_rx_data. The margin is
+// generous, as nothing is spoiled while it runs out.
+localparam int CounterSettle = 40;
+
+task automatic check_side_counters(string side, longint bad, longint fixed);
+  logic [31:0] counted_bad;
+  logic [31:0] counted_fixed;
+  logic [31:0] errors;
+  logic [31:0] others[5];
+  logic [11:0] offsets[5] = '{
+      CNT_PROTO_ERR,
+      CNT_RETRAIN,
+      CNT_LINK_FAIL,
+      CntPeerReset,
+      CNT_ILLEGAL_BURST
+  };
+  longint expected_errors;
+  read_side(side, CNT_BAD_FLIT, counted_bad);
+  read_side(side, CNT_CORRECTED, counted_fixed);
+  read_side(side, ERR_CNT, errors);
+  expected_errors = bad;
+  foreach (offsets[i]) begin
+    read_side(side, offsets[i], others[i]);
+    expected_errors += longint'(others[i]);
+  end
+  $display(
+      "%0d: %s CNT_BAD_FLIT %0d (expected %0d), CNT_CORRECTED %0d (expected %0d), ERR_CNT %0d (expected %0d with %0d protocol errors, %0d retrains, %0d link failures, %0d peer resets, %0d illegal bursts)",
+      cycle, side, counted_bad, bad, counted_fixed, fixed, errors, expected_errors, others[0],
+      others[1], others[2], others[3], others[4]);
+  if (longint'(counted_bad) != bad) begin
+    fail_test($sformatf("%s CNT_BAD_FLIT: expected %0d, seen %0d", side, bad, counted_bad));
+  end
+  if (longint'(counted_fixed) != fixed) begin
+    fail_test($sformatf("%s CNT_CORRECTED: expected %0d, seen %0d", side, fixed, counted_fixed));
+  end
+  if (longint'(errors) != expected_errors) begin
+    fail_test($sformatf("%s ERR_CNT: expected %0d, seen %0d", side, expected_errors, errors));
+  end
+endtask
+
+task automatic read_side(string side, logic [11:0] addr, output logic [31:0] data);
+  if (side == "a") u_a_apb.apb_read(addr, data);
+  else u_b_apb.apb_read(addr, data);
+endtask
+
+// Stop the random errors and let the flits in flight reach the counters, so that the channels'
+// counts stand still while the registers are read
+task automatic check_flit_counters();
+  int ab_flit_err;
+  int ab_byte_err;
+  int ba_flit_err;
+  int ba_byte_err;
+  longint ab_bad;
+  longint ab_fixed;
+  longint ba_bad;
+  longint ba_fixed;
+  ab_flit_err   = u_ab.flit_err;
+  ab_byte_err   = u_ab.byte_err;
+  ba_flit_err   = u_ba.flit_err;
+  ba_byte_err   = u_ba.byte_err;
+  u_ab.flit_err = 0;
+  u_ab.byte_err = 0;
+  u_ba.flit_err = 0;
+  u_ba.byte_err = 0;
+  repeat ((u_ab.delay > u_ba.delay ? u_ab.delay : u_ba.delay) + CounterSettle) @(posedge clk);
+  ab_bad   = u_ab.counted_bad;
+  ab_fixed = u_ab.counted_fixed;
+  ba_bad   = u_ba.counted_bad;
+  ba_fixed = u_ba.counted_fixed;
+  $display("%0d: error counters against the channels, errors stopped %0d cycles ago", cycle,
+           (u_ab.delay > u_ba.delay ? u_ab.delay : u_ba.delay) + CounterSettle);
+  check_side_counters("b", ab_bad, ab_fixed);
+  check_side_counters("a", ba_bad, ba_fixed);
+  if (u_ab.counted_bad != ab_bad || u_ab.counted_fixed != ab_fixed || u_ba.counted_bad != ba_bad ||
+      u_ba.counted_fixed != ba_fixed) begin
+    fail_test("a channel delivered bad or corrected flits while the counters were read");
+  end
+  u_ab.flit_err = ab_flit_err;
+  u_ab.byte_err = ab_byte_err;
+  u_ba.flit_err = ba_flit_err;
+  u_ba.byte_err = ba_byte_err;
 endtask
 
 // Settings for traffic with random backpressure
