@@ -77,16 +77,13 @@ while read -r name kind seed flit_err byte_err fields; do
   entries+=("$name $kind $seed $flit_err $byte_err ${line_status:--} $line_build")
 done < "$list"
 
-running=0
+# Run every entry in a slot of the job pool, which a unit testbench joins for its own runs
+source dv/job_pool.sh
+pool_open "$jobs"
 for entry in "${entries[@]}"; do
   set -- $entry
-  echo "regress: starting $1 seed $3${7:+ in $7}"
-  run_one "$1" "$2" "$3" "$4" "$5" "$7" &
-  running=$((running + 1))
-  if [ "$running" -ge "$jobs" ]; then
-    wait -n
-    running=$((running - 1))
-  fi
+  pool_run 1 run_one "$1" "$2" "$3" "$4" "$5" "$7"
+  echo "regress: started $1 seed $3${7:+ in $7}"
 done
 wait
 
