@@ -28,7 +28,10 @@ mkdir -p "$build/logs"
 # run takes seconds and an optimized build of the 1,024-bit rows takes minutes.
 # The 256-deep build sends within the product's window of 256 flits.
 sizes=("full 10 128 0" "deep 10 256 256" "seq4 4 4 0" "seq5 5 4 0" "seq4d2 4 2 0")
-jobs=${UNIT_JOBS:-4}
+
+# Share the regression's job pool, or make one of UNIT_JOBS slots
+source dv/job_pool.sh
+pool_open "${UNIT_JOBS:-4}"
 
 # Build the sizes side by side
 build_one() {
@@ -43,9 +46,9 @@ build_one() {
 pids=()
 for size in "${sizes[@]}"; do
   read -r name seq_w depth window <<< "$size"
-  echo "building $name: SeqW $seq_w, ReorderDepth $depth"
-  build_one "$name" "$seq_w" "$depth" "$window" &
+  pool_run 1 build_one "$name" "$seq_w" "$depth" "$window"
   pids+=("$!")
+  echo "building $name: SeqW $seq_w, ReorderDepth $depth"
 done
 for index in "${!sizes[@]}"; do
   read -r name _ <<< "${sizes[$index]}"
@@ -158,16 +161,10 @@ for seed in 34 35; do run seq4d2 storm "$seed"; done
 run seq4d2 backtoback 36
 for seed in 37 38 39; do run seq4d2 chaos "$seed"; done
 
-# Run the queue, up to $jobs at a time, and report in queue order
+# Run the queue in the job pool, and report in queue order
 rm -f "$build"/logs/*.status
-running=0
 for entry in "${runs[@]}"; do
-  run_one $entry &
-  running=$((running + 1))
-  if [ "$running" -ge "$jobs" ]; then
-    wait -n
-    running=$((running - 1))
-  fi
+  pool_run 1 run_one $entry
 done
 wait
 for entry in "${runs[@]}"; do
