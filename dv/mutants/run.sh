@@ -13,11 +13,14 @@ test_limit=${MUTANT_TEST_LIMIT:-2700}
 export PYTHON=${PYTHON:-$build/venv/bin/python3}
 [ -x "$PYTHON" ] || PYTHON=python3
 
-# Compile the C++ at -O0 because the build, not the test, takes most of a row's time. The test
-# limit stays above the time the testbench watchdog needs at -O0, about 25 minutes for the rows that hang
-# while other rows build beside them.
+# Keep a one-line change to as few C++ files as possible, so that the compiler cache supplies
+# the rest from the baseline build. The DFG optimizer is off because it numbers its temporaries
+# across the whole design, and one change renamed them in every file. Files are not grouped,
+# because one changed file would rebuild its whole group. The evaluation code is compiled at
+# -Og, which ran rand_traffic about four times as fast as -O0, so that a row that hangs reaches
+# the testbench watchdog sooner.
 vflags=(--binary --timing --assert -Wno-fatal -x-initial unique -x-assign unique
-  --build-jobs "$build_jobs" -O2 -CFLAGS -O0)
+  -O2 -fno-dfg --output-groups 0 -MAKEFLAGS OPT_FAST=-Og)
 
 # Pick the rows
 if [ $# -gt 0 ]; then
@@ -40,11 +43,11 @@ row() {
   awk -F'\t' -v id="$1" '$1 == id' "$table"
 }
 
-# Build the two-instance testbench from the copy in $1
+# Build the two-instance testbench from the copy in $1 with $2 compile jobs
 build_tb() {
   local dir=$1
   sed -e "s#^rtl/#$dir/rtl/#" rtl/bry.f > "$dir/bry.f"
-  timeout -k 30 "$build_limit" verilator "${vflags[@]}" -f "$dir/bry.f" -f dv/sva/bry_sva.f \
+  timeout -k 30 "$build_limit" verilator "${vflags[@]}" --build-jobs "$2" -f "$dir/bry.f" -f dv/sva/bry_sva.f \
     -f dv/tb/bry_tb.f --top-module bry_tb_top -Mdir "$dir/tb" -o Vbry_tb_top > "$dir/build.log" 2>&1
 }
 
@@ -61,25 +64,31 @@ run_against() {
   case "$name" in
     *_unit)
       seed=$(awk -v n="$name" '$1 == n {print $3; exit}' dv/tests/regress.list)
+      pool_take 1
       RTL_DIR=$dir/rtl timeout -k 30 "$test_limit" bash "dv/unit/${name%_unit}/run.sh" \
         "$dir/unit" "${seed:-1}" > "$log" 2>&1
       status=$?
+      pool_give 1
       timed_out "$status" && { echo timeout; return; }
       grep -q "^running" "$log" || { echo "no build"; return; }
       ;;
     *)
       if [ ! -x "$dir/tb/Vbry_tb_top" ]; then
-        build_tb "$dir"
+        pool_take "$build_jobs"
+        build_tb "$dir" "$build_jobs"
         status=$?
+        pool_give "$build_jobs"
         timed_out "$status" && { echo timeout; return; }
         [ "$status" -eq 0 ] || { echo "no build"; return; }
       fi
       settings=$(awk -v n="$name" -v s="$seed" \
         '$1 == n && (s == "" || $3 == s) {print $3, $4, $5; exit}' dv/tests/regress.list)
       read -r seed flit_err byte_err <<< "${settings:-${seed:-1} 0 0}"
+      pool_take 1
       timeout -k 30 "$test_limit" bash dv/run_test.sh "$name" "$seed" "$flit_err" "$byte_err" \
         "$dir" > "$log" 2>&1
       status=$?
+      pool_give 1
       timed_out "$status" && { echo timeout; return; }
       ;;
   esac
@@ -125,7 +134,7 @@ mutate() {
   fi
 }
 
-# Run every test on an unmodified copy first, so that a kill is the mutant's doing
+# Run a test on an unmodified copy, so that a kill is the mutant's doing
 base_one() {
   local test=$1 dir=$out/base/${1// /_} outcome
   mkdir -p "$dir"
@@ -139,6 +148,11 @@ base_one() {
     *) echo "mutants: baseline $test: $outcome" ;;
   esac
 }
+
+# Run the baseline tests and the rows in one job pool. The rows run beside the baseline, and
+# no kill counts unless every baseline test passes.
+source dv/job_pool.sh
+pool_open "$jobs"
 echo "mutants: baseline on an unmodified copy"
 mapfile -t tests < <(for id in "${ids[@]}"; do row "$id" | cut -f 8; done | sed '/^$/d' | sort -u)
 rm -rf "$out/base"
@@ -146,25 +160,53 @@ mkdir -p "$out/base"
 cp -r rtl "$out/base/rtl"
 top=0
 for test in "${tests[@]}"; do
-  if [[ "$test" == *_unit ]]; then
-    base_one "$test" &
-  else
-    top=1
+  [[ "$test" == *_unit ]] || top=1
+done
+
+# Take the baseline build's slots before anything else, because every top-level row waits for
+# that build. The rows then find every file that their change leaves alone in the compiler cache.
+[ "$top" = 0 ] || pool_take "$build_jobs"
+
+# Start the unit tests and their rows, which build their own testbenches
+unit_ids=()
+for id in "${ids[@]}"; do
+  if [[ "$(row "$id" | cut -f 8)" == *_unit ]]; then
+    unit_ids+=("$id")
+    mutate "$id" &
   fi
 done
+for test in "${tests[@]}"; do
+  if [[ "$test" == *_unit ]]; then
+    base_one "$test" &
+  fi
+done
+
+# Build the baseline testbench, then start the top-level rows and tests
 if [ "$top" = 1 ]; then
   echo "mutants: building the baseline testbench"
-  if ! build_tb "$out/base"; then
+  build_tb "$out/base" "$build_jobs"
+  status=$?
+  pool_give "$build_jobs"
+  if [ "$status" -ne 0 ]; then
     tail -20 "$out/base/build.log"
     echo "mutants: the unmodified design does not build"
     wait
     exit 1
   fi
+  for id in "${ids[@]}"; do
+    if [[ " ${unit_ids[*]} " != *" $id "* ]]; then
+      mutate "$id" &
+    fi
+  done
   for test in "${tests[@]}"; do
-    [[ "$test" == *_unit ]] || base_one "$test" &
+    if [[ "$test" != *_unit ]]; then
+      base_one "$test" &
+    fi
   done
 fi
+echo "mutants: running ${#ids[@]} rows"
 wait
+
 base_failed=()
 for test in "${tests[@]}"; do
   [ "$(cat "$out/base/${test// /_}/outcome" 2>/dev/null)" = survived ] || base_failed+=("$test")
@@ -173,19 +215,6 @@ if [ "${#base_failed[@]}" -gt 0 ]; then
   echo "mutants: the unmodified design fails ${base_failed[*]}, so no kill would mean anything"
   exit 1
 fi
-
-# Run the rows, up to $jobs at a time
-echo "mutants: running ${#ids[@]} rows, $jobs at a time"
-running=0
-for id in "${ids[@]}"; do
-  mutate "$id" &
-  running=$((running + 1))
-  if [ "$running" -ge "$jobs" ]; then
-    wait -n
-    running=$((running - 1))
-  fi
-done
-wait
 
 # Count the outcomes and the unwaived ones
 killed=0
