@@ -26,19 +26,31 @@ RTL_SRC  := $(shell sed -e 's/\#.*//' $(RTL_F) 2>/dev/null)
 TB_SRC   := $(wildcard dv/tb/*.sv dv/tests/*.svh dv/sva/*.sv)
 COV_VLT  := dv/coverage.vlt
 
+# Compile every Verilator build through ccache when it is installed. The cache is kept in the
+# build folder and keyed on paths relative to the repository, so the copies that the mutant
+# runner builds share it.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE := ccache
+export CCACHE_DIR := $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := true
+endif
+
 # Lint flags. UNUSEDPARAM: package constants are shared by every unit, and
 # each unit uses only some of them.
 LINT     := verilator --lint-only -Wall -Wno-UNUSEDPARAM rtl/bry_lint.vlt
 # The simulator's evaluation code is compiled at -O1 and its set-up code, which holds the
 # coverage tables in one large function, without optimisation, to keep the build short.
+# The C++ is grouped into eight files whatever JOBS is. With fewer groups, the group that
+# holds the test program took most of a two-job build.
 VFLAGS   := --binary --timing --assert -Wno-fatal -x-initial unique -x-assign unique \
-            --build-jobs $(JOBS) -O2 -MAKEFLAGS OPT_FAST=-O1 $(if $(DEPTH),-GLinkDepth=$(DEPTH)) \
+            --build-jobs $(JOBS) --output-groups 8 -O2 -MAKEFLAGS OPT_FAST=-O1 $(if $(DEPTH),-GLinkDepth=$(DEPTH)) \
             $(if $(REORDER_DEPTH),-GLinkReorderDepth=$(REORDER_DEPTH))
 # The regression simulator counts line, branch and cover points, so make coverage only merges
 # the data that make test leaves.
 COV_FLAGS := --coverage-line --coverage-user $(COV_VLT)
 
-.PHONY: all lint elab sim list-sims test coverage model formal mutants synth gls pnr venv clean
+.PHONY: all lint elab sim sims list-sims test coverage model formal mutants synth gls pnr venv clean
 
 all: lint elab test
 
@@ -81,20 +93,29 @@ LIST_CONFIGS := $(shell awk '!/^\#/ {c = ""; for (i = 6; i <= NF; i++) if ($$i ~
                   if (c != "") print substr(c, 2)}' $(REGRESS_LIST) 2>/dev/null | sort -u)
 
 list-sims:
-	@for config in $(LIST_CONFIGS); do \
+	@pids=; \
+	for config in $(LIST_CONFIGS); do \
 	  depth=; reorder=; \
 	  for field in $${config//,/ }; do \
 	    case $$field in DEPTH=*) depth=$${field#*=} ;; REORDER_DEPTH=*) reorder=$${field#*=} ;; esac; \
 	  done; \
 	  echo "test: simulator with DEPTH=$$depth REORDER_DEPTH=$$reorder"; \
-	  $(MAKE) --no-print-directory sim BUILD=$(BUILD) JOBS=$(JOBS) DEPTH=$$depth REORDER_DEPTH=$$reorder || exit 1; \
-	done
+	  $(MAKE) --no-print-directory sim BUILD=$(BUILD) JOBS=$(JOBS) DEPTH=$$depth REORDER_DEPTH=$$reorder & \
+	  pids="$$pids $$!"; \
+	done; \
+	status=0; \
+	for pid in $$pids; do wait $$pid || status=1; done; \
+	exit $$status
+
+# Build every regression simulator side by side, each with JOBS compile jobs
+sims:
+	$(MAKE) --no-print-directory -j 2 $(TB_BIN) list-sims
 
 # DEPTH overrides the replay and reorder depths of both instances, and REORDER_DEPTH the
 # reorder depth alone, each in a simulator and log folder of its own
 test: venv $(TB_BIN) $(if $(TEST),,list-sims)
 	PYTHON=$(PYTHON) BUILD=$(if $(DEPTH)$(REORDER_DEPTH),$(TB_DIR),$(BUILD)) BUILD_ROOT=$(BUILD) \
-	  bash dv/regress.sh "$(TEST)" $(SEED) $(FLIT_ERR) $(BYTE_ERR)
+	  REGRESS_JOBS=$${REGRESS_JOBS:-$(JOBS)} bash dv/regress.sh "$(TEST)" $(SEED) $(FLIT_ERR) $(BYTE_ERR)
 
 # COVER_ONLY merges the named tests alone, as a partial result
 coverage:
@@ -106,7 +127,7 @@ model:
 formal:
 	bash formal/run.sh "$(PROOF)" $(BUILD)/formal
 
-mutants: venv $(TB_BIN)
+mutants: venv
 	PYTHON=$(PYTHON) BUILD=$(BUILD) bash dv/mutants/run.sh
 
 synth:
