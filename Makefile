@@ -28,12 +28,13 @@ COV_VLT  := dv/coverage.vlt
 
 # Compile every Verilator build through ccache when it is installed. The cache is kept in the
 # build folder and keyed on paths relative to the repository, so the copies that the mutant
-# runner builds share it.
+# runner builds share it. It is held to 4 GB so that CI fits on a small disk.
 ifneq ($(shell command -v ccache 2>/dev/null),)
 export OBJCACHE := ccache
 export CCACHE_DIR := $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 export CCACHE_NOHASHDIR := true
+export CCACHE_MAXSIZE ?= 4G
 endif
 
 # Lint flags. UNUSEDPARAM: package constants are shared by every unit, and

@@ -127,6 +127,8 @@ mutate() {
     [ "$outcome" = killed ] && note=" ($(reason "$dir"))"
   fi
   echo "$outcome" > "$dir/outcome"
+  # Keep the logs and the outcome, not the copy and its build, so that the rows fit on a small disk
+  [ "${MUTANT_KEEP:-0}" = 1 ] || rm -rf "$dir/rtl" "$dir/tb" "$dir/unit"
   if [ -z "$test" ] || [ "$outcome" = "line gone" ]; then
     echo "$id: $outcome"
   else
