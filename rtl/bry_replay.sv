@@ -360,7 +360,10 @@ module bry_replay #(
   logic new_go;
   logic row0_resend;
 
-  assign new_ok = !phase && !slot_resend && link.data_ok && free_any && window_open && !link.clear;
+  // A retrain's full resend goes out ahead of any new flit. The link state machine raises its
+  // request in the cycle that data_ok rises, a cycle before retrain_req.
+  assign new_ok = !phase && !slot_resend && link.data_ok && free_any && window_open &&
+      !link.clear && !link.full_resend && !(full_go && retrain_req);
   assign new_go = new_ok && payload.valid && !payload.row;
   assign row0_resend = !phase && slot_resend && !link.clear;
   assign payload.ready = phase ? slot_new : new_ok;

@@ -51,8 +51,11 @@ endfunction
 
 int verdict_failures = 0;
 
+// Wire check errors that a test provokes on purpose, such as a forged header, are not counted
+int provoked_wire_errors = 0;
+
 function automatic int wire_errors();
-  return u_ab.order_errors + u_ba.order_errors;
+  return u_ab.order_errors + u_ba.order_errors - provoked_wire_errors;
 endfunction
 
 function automatic string verdict_reason(int errors, int failures, int channel);

@@ -105,11 +105,20 @@ longint forged_rx_at = 0;
 int forged_rx_next = -1;
 longint replay_clear_at = 0;
 
+int forged_errors_before = 0;
+
+// Headers reach the transmitter every other cycle, so the error count is steady one cycle before
+// and one cycle after the forged header
 always @(posedge clk) begin
   if (forge_watch && rst_n_b && forged_rx_at == 0 && u_ab.forged_at >= 0 && ab_hdr_valid &&
       ab_hdr == u_ab.forged_header) begin
     forged_rx_at   = cycle;
     forged_rx_next = u_ba.next_seq;
+  end else if (forge_watch && forged_rx_at == 0) begin
+    forged_errors_before = u_ba.order_errors;
+  end
+  if (forge_watch && forged_rx_at != 0 && cycle == forged_rx_at + 1) begin
+    provoked_wire_errors = u_ba.order_errors - forged_errors_before;
   end
   if (forge_watch && rst_n_b && forged_rx_at != 0 && replay_clear_at == 0 && u_b.link.clear) begin
     replay_clear_at = cycle;
@@ -503,7 +512,6 @@ endtask
 task automatic test_replay_error(string variant);
   logic [47:0] value;
   int bad_seq;
-  int errors_before;
   int open_at_clear;
   int slverr_b;
   longint start;
@@ -541,7 +549,6 @@ task automatic test_replay_error(string variant);
       value = ack_fields(bad_seq, 1, bad_seq);
     end
   endcase
-  errors_before = u_ba.order_errors;
   forge_watch = 1;
   u_ab.forge_mask = AckNakMask;
   u_ab.forge_value = value;
@@ -572,7 +579,9 @@ task automatic test_replay_error(string variant);
   if (variant != "nak_unheld" && seq_ahead(forged_rx_next, bad_seq) < ArrivalLead) begin
     fail_test($sformatf("B had reached %0d when sequence %0d arrived", forged_rx_next, bad_seq));
   end
-  if (u_ba.order_errors == errors_before) begin
+  $display("%0d: the forged header gave %0d wire check errors, which the verdict leaves out",
+           cycle, provoked_wire_errors);
+  if (provoked_wire_errors == 0) begin
     fail_test("the channel model found nothing wrong with the forged header");
   end
   if (replay_clear_at != 0 && replay_clear_at - forged_rx_at > longint'(ReplayErrorClear)) begin
