@@ -97,10 +97,12 @@ task automatic loss_read_counters(string side);
 endtask
 
 // Check the traffic, the wire and the counters after a run. With exact set, every bad flit
-// was placed by the test, so the counters must match the channels' own counts.
+// was placed by the test, so each lost flit must come again and nothing may retrain.
 task automatic loss_check(bit exact);
   int lines_a;
   int lines_b;
+  logic [11:0] quiet[4] = '{CNT_PROTO_ERR, CNT_RETRAIN, CNT_LINK_FAIL, CntPeerReset};
+  string quiet_names[4] = '{"CNT_PROTO_ERR", "CNT_RETRAIN", "CNT_LINK_FAIL", "CNT_PEER_RESET"};
   u_a_mgr.check_done();
   u_b_mgr.check_done();
 
@@ -121,6 +123,9 @@ task automatic loss_check(bit exact);
   loss_read_counters("b");
   expect_reg("a", CNT_ILLEGAL_BURST, counts["illegal_a"], "CNT_ILLEGAL_BURST");
   expect_reg("b", CNT_ILLEGAL_BURST, counts["illegal_b"], "CNT_ILLEGAL_BURST");
+
+  // Compare the error counters with the flits that the channels delivered
+  check_flit_counters();
   if (!exact) return;
 
   // Every lost DATA flit was delivered later
@@ -129,26 +134,21 @@ task automatic loss_check(bit exact);
               "%0d lost flits never delivered again", u_ab.pending_losses() + u_ba.pending_losses()
               ));
   end
-  if (loss_cnt_a["CNT_BAD_FLIT"] != u_ba.spoiled || loss_cnt_b["CNT_BAD_FLIT"] != u_ab.spoiled) begin
+
+  // Expect every spoiled flit at an aligned receiver, and no other error
+  if (u_ba.counted_bad != u_ba.spoiled || u_ab.counted_bad != u_ab.spoiled) begin
     fail_test($sformatf(
-              "bad flits counted A %0d B %0d, spoiled B->A %0d A->B %0d",
-              loss_cnt_a["CNT_BAD_FLIT"],
-              loss_cnt_b["CNT_BAD_FLIT"],
+              "bad flits at aligned receivers A %0d B %0d, spoiled B->A %0d A->B %0d",
+              u_ba.counted_bad,
+              u_ab.counted_bad,
               u_ba.spoiled,
               u_ab.spoiled
               ));
   end
-  if (loss_cnt_a["ERR_CNT"] != u_ba.spoiled || loss_cnt_b["ERR_CNT"] != u_ab.spoiled) begin
-    fail_test($sformatf(
-              "ERR_CNT A %0d B %0d, expected the bad flits only (%0d, %0d)",
-              loss_cnt_a["ERR_CNT"],
-              loss_cnt_b["ERR_CNT"],
-              u_ba.spoiled,
-              u_ab.spoiled
-              ));
+  foreach (quiet[i]) begin
+    expect_reg("a", quiet[i], 0, quiet_names[i]);
+    expect_reg("b", quiet[i], 0, quiet_names[i]);
   end
-  if (loss_cnt_a["CNT_RETRAIN"] != 0 || loss_cnt_b["CNT_RETRAIN"] != 0)
-    fail_test("a retrain was counted");
 endtask
 
 // Delay of one lost flit on the wire, from its first transmission to the resend that arrives
