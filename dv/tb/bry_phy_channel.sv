@@ -170,6 +170,18 @@ module bry_phy_channel #(
   longint retrains_held_off = 0;
   longint progress_times[$];
 
+  // A flit may go again only for a NAK that arrived after its last resend could have reached the
+  // far side and come back (both delays and the far turn), or in a full resend that was due.
+  localparam int FarTurn = 17;
+  bit check_repeats = 0;
+  int reverse_delay = 87;
+  longint repeats = 0;
+  longint repeats_named = 0;
+  longint repeats_full = 0;
+  longint repeats_wasted = 0;
+  longint named_at[SeqSpace];
+  longint trained_at = -1;
+
   // Loss recovery and header records
   recovery_t recoveries[$];
   nak_t naks[$];
@@ -514,6 +526,11 @@ module bry_phy_channel #(
       $display("%s: %0d full resends, the earliest %0d cycles after the last ack progress", Name,
                full_starts, full_gap_min);
     end
+    if (check_repeats) begin
+      $display(
+          "%s: %0d resends of a flit already resent: %0d for a NAK after its last resend, %0d in a due full resend, %0d wasted",
+          Name, repeats, repeats_named, repeats_full, repeats_wasted);
+    end
     if (check_runs) begin
       $display(
           "%s: resend runs checked: %0d NAK, %0d full (%0d flits, %0d to their end), %0d either; %0d stopped short of their end by an ack past it, %0d of them with flits held beyond it",
@@ -668,9 +685,13 @@ module bry_phy_channel #(
     end
     note_nak(nak_seq, header[24] ? ack : nak_seq);
     if (header[24]) begin
-      for (int s = nak_seq; s != (ack + 1) % SeqSpace; s = (s + 1) % SeqSpace) nak_asked[s] = 1;
+      for (int s = nak_seq; s != (ack + 1) % SeqSpace; s = (s + 1) % SeqSpace) begin
+        nak_asked[s] = 1;
+        named_at[s]  = cycle;
+      end
     end else begin
       nak_asked[nak_seq] = 1;
+      named_at[nak_seq]  = cycle;
       for (
           int s = (nak_seq + 1) % SeqSpace; s != (ack + 1) % SeqSpace; s = (s + 1) % SeqSpace
       ) begin
@@ -740,6 +761,7 @@ module bry_phy_channel #(
   // still runs, in which case no resend is owed. The transmitter's own receiver takes no header
   // from the retrain start until it aligns on the first start of stream after training.
   function automatic void retrain_started();
+    trained_at = cycle;
     run_open = 0;
     listening = 0;
     retrain_reported = 0;
@@ -1004,6 +1026,38 @@ module bry_phy_channel #(
     end
   endfunction
 
+  // Check a flit that is resent again against the NAKs since its last resend
+  function automatic void check_repeat(int seq);
+    longint answered;
+    string  named;
+    repeats++;
+    answered = resent_at[seq] + longint'(delay + reverse_delay + FarTurn);
+    if (named_at[seq] >= answered) begin
+      repeats_named++;
+      return;
+    end
+    if (trained_at > resent_at[seq] ||
+        cycle - settled_progress() >= longint'(replay_timeout - resend_margin)) begin
+      repeats_full++;
+      return;
+    end
+    repeats_wasted++;
+    named = "no NAK named it after that resend";
+    if (named_at[seq] > resent_at[seq]) begin
+      named = $sformatf(
+          "the last NAK naming it arrived %0d cycles after that resend",
+          named_at[seq] - resent_at[seq]
+      );
+    end
+    order_error($sformatf(
+                "DATA %0d resent again %0d cycles after its last resend, %s, below the %0d cycles it takes to come back, and no full resend was due",
+                seq,
+                cycle - resent_at[seq],
+                named,
+                delay + reverse_delay + FarTurn
+                ));
+  endfunction
+
   // Check one DATA flit against what was sent and freed
   function automatic void check_data(int seq);
     bit asked;
@@ -1013,6 +1067,7 @@ module bry_phy_channel #(
       first_sent[seq] = cycle;
       freed_at[seq] = -1;
       resent_at[seq] = -1;
+      named_at[seq] = -1;
       nak_asked[seq] = 0;
       in_run = 0;
       run_new_data(seq);
@@ -1059,6 +1114,7 @@ module bry_phy_channel #(
       end
     end
     run_count++;
+    if (check_repeats && resent_at[seq] >= 0) check_repeat(seq);
     resent_at[seq] = cycle;
     if (check_runs) run_resend(seq);
     if (!check_order) return;

@@ -39,6 +39,14 @@ always @(posedge clk) begin
   end
 end
 
+// Check repeated resends against the round trip of the two channels
+function automatic void loss_check_repeats();
+  u_ab.reverse_delay = u_ba.delay;
+  u_ba.reverse_delay = u_ab.delay;
+  u_ab.check_repeats = 1;
+  u_ba.check_repeats = 1;
+endfunction
+
 // Reset, link up and start the model's traffic with the resend checks on
 task automatic loss_start();
   u_a_mgr.enable = 0;
@@ -53,6 +61,7 @@ task automatic loss_start();
   u_ba.check_skip = 1;
   u_ab.check_timeout = 1;
   u_ba.check_timeout = 1;
+  loss_check_repeats();
   reset_both();
   load_case();
   link_up_both();
@@ -259,6 +268,7 @@ task automatic test_replay_storm_4beat();
   u_ba.byte_err = byte_err;
   u_ab.check_order = 1;
   u_ba.check_order = 1;
+  loss_check_repeats();
   measure_r_rate(rate);
   wait_traffic(200000);
   loss_check(0);
