@@ -854,6 +854,7 @@ GENERATORS = {
     "full_resend_held": gen_loss_stream,
     "full_resend_overtake": gen_loss_stream,
     "full_resend_retrain": gen_one_side_retrain,
+    "resend_lost_in_run": gen_loss_stream,
     "proto_rsvd_tag": gen_proto_error,
     "proto_tag_twice": gen_proto_error,
     "proto_aw_twice": gen_proto_error,
