@@ -112,6 +112,13 @@ test needs it, and checks that watch the resends on the wire.
    * - ``check_timeout``
      - Fails a full resend that begins sooner than ``REPLAY_TIMEOUT`` after
        the last ack progress, less the same margin
+   * - ``check_repeats``
+     - Fails a flit that is resent again, unless a NAK naming it reached the
+       sender at least the channel round trip plus the far instance's turn of
+       17 cycles after its last resend, or a full resend was due (a retrain
+       since that resend, or no ack progress for ``REPLAY_TIMEOUT`` less the
+       margin). An earlier NAK was sent before the resend arrived, so acting
+       on it wastes a flit slot.
 
 Bound checkers
 --------------
@@ -251,15 +258,20 @@ two-instance testbench.
    * - ``replay_storm_4beat``
      - 11
      - 4-beat reads at the error rates of ``replay_storm``, compared with the
-       same traffic without errors, with ``check_order`` on. The figure is
-       reported as a stated limit, not a target.
+       same traffic without errors, with ``check_order`` and
+       ``check_repeats`` on. As in ``replay_storm``, ``CNT_BAD_FLIT``,
+       ``CNT_CORRECTED`` and ``ERR_CNT`` must equal the channels' counts. The
+       figure is reported as a stated limit, not a target.
 
 Each loss test below checks its traffic and both memory images against the
-model, and every lost flit must be delivered again. Each also checks that
-``CNT_BAD_FLIT`` and ``ERR_CNT`` equal the flits that the channel spoiled and
-that no retrain is counted, with the wire checks ``check_order`` and
-``check_timeout`` on. The target for one lost flit is the modeled round trip
-of 192 cycles plus 24, which is 216 cycles.
+model, and every lost flit must be delivered again. ``CNT_BAD_FLIT``,
+``CNT_CORRECTED`` and ``ERR_CNT`` of each side must equal the bad and
+correctable flits that its channel delivered while the receiver was aligned,
+every spoiled flit must be among them, and no protocol error, retrain, link
+failure or peer reset may be counted. The wire checks ``check_order``,
+``check_skip``, ``check_timeout`` and ``check_repeats`` are on. The target for
+one lost flit is the modeled round trip of 192 cycles plus 24, which is 216
+cycles.
 
 .. list-table:: Loss tests
    :header-rows: 1
@@ -342,7 +354,17 @@ of 192 cycles plus 24, which is 216 cycles.
        flit and its first resend are spoiled, so the receiver drops flits a
        reorder depth ahead and NAKs them as a range when the gap fills. The
        range NAK must reach the sender within 216 cycles of the fill, and the
-       spoiled flit is delivered within 474 cycles.
+       spoiled flit is delivered within 474 cycles. ``check_repeats`` fails
+       the test if the sender acts again on the NAKs that were on their way
+       while it resent the range.
+   * - ``resend_lost_in_run``
+     - 1
+     - Four flits are dropped, and the resend of the third, which lies inside
+       the range resend, is spoiled. A RANGE NAK for the four and a SINGLE
+       NAK for the third must reach the sender. The third flit's first R beat
+       must reach A within 216 + ``NAK_HOLDOFF`` + 2 cycles (474 at the reset
+       value) of the spoiled resend, and the other three flits must be resent
+       within 216 cycles of their loss.
    * - ``full_resend_held``
      - 1
      - Flits towards B are dropped until B's replay timeout (300 cycles)
