@@ -39,6 +39,14 @@ always @(posedge clk) begin
   end
 end
 
+// Check repeated resends against the round trip of the two channels
+function automatic void loss_check_repeats();
+  u_ab.reverse_delay = u_ba.delay;
+  u_ba.reverse_delay = u_ab.delay;
+  u_ab.check_repeats = 1;
+  u_ba.check_repeats = 1;
+endfunction
+
 // Reset, link up and start the model's traffic with the resend checks on
 task automatic loss_start();
   u_a_mgr.enable = 0;
@@ -53,6 +61,7 @@ task automatic loss_start();
   u_ba.check_skip = 1;
   u_ab.check_timeout = 1;
   u_ba.check_timeout = 1;
+  loss_check_repeats();
   reset_both();
   load_case();
   link_up_both();
@@ -97,10 +106,12 @@ task automatic loss_read_counters(string side);
 endtask
 
 // Check the traffic, the wire and the counters after a run. With exact set, every bad flit
-// was placed by the test, so the counters must match the channels' own counts.
+// was placed by the test, so each lost flit must come again and nothing may retrain.
 task automatic loss_check(bit exact);
   int lines_a;
   int lines_b;
+  logic [11:0] quiet[4] = '{CNT_PROTO_ERR, CNT_RETRAIN, CNT_LINK_FAIL, CntPeerReset};
+  string quiet_names[4] = '{"CNT_PROTO_ERR", "CNT_RETRAIN", "CNT_LINK_FAIL", "CNT_PEER_RESET"};
   u_a_mgr.check_done();
   u_b_mgr.check_done();
 
@@ -121,6 +132,9 @@ task automatic loss_check(bit exact);
   loss_read_counters("b");
   expect_reg("a", CNT_ILLEGAL_BURST, counts["illegal_a"], "CNT_ILLEGAL_BURST");
   expect_reg("b", CNT_ILLEGAL_BURST, counts["illegal_b"], "CNT_ILLEGAL_BURST");
+
+  // Compare the error counters with the flits that the channels delivered
+  check_flit_counters();
   if (!exact) return;
 
   // Every lost DATA flit was delivered later
@@ -129,26 +143,21 @@ task automatic loss_check(bit exact);
               "%0d lost flits never delivered again", u_ab.pending_losses() + u_ba.pending_losses()
               ));
   end
-  if (loss_cnt_a["CNT_BAD_FLIT"] != u_ba.spoiled || loss_cnt_b["CNT_BAD_FLIT"] != u_ab.spoiled) begin
+
+  // Expect every spoiled flit at an aligned receiver, and no other error
+  if (u_ba.counted_bad != u_ba.spoiled || u_ab.counted_bad != u_ab.spoiled) begin
     fail_test($sformatf(
-              "bad flits counted A %0d B %0d, spoiled B->A %0d A->B %0d",
-              loss_cnt_a["CNT_BAD_FLIT"],
-              loss_cnt_b["CNT_BAD_FLIT"],
+              "bad flits at aligned receivers A %0d B %0d, spoiled B->A %0d A->B %0d",
+              u_ba.counted_bad,
+              u_ab.counted_bad,
               u_ba.spoiled,
               u_ab.spoiled
               ));
   end
-  if (loss_cnt_a["ERR_CNT"] != u_ba.spoiled || loss_cnt_b["ERR_CNT"] != u_ab.spoiled) begin
-    fail_test($sformatf(
-              "ERR_CNT A %0d B %0d, expected the bad flits only (%0d, %0d)",
-              loss_cnt_a["ERR_CNT"],
-              loss_cnt_b["ERR_CNT"],
-              u_ba.spoiled,
-              u_ab.spoiled
-              ));
+  foreach (quiet[i]) begin
+    expect_reg("a", quiet[i], 0, quiet_names[i]);
+    expect_reg("b", quiet[i], 0, quiet_names[i]);
   end
-  if (loss_cnt_a["CNT_RETRAIN"] != 0 || loss_cnt_b["CNT_RETRAIN"] != 0)
-    fail_test("a retrain was counted");
 endtask
 
 // Delay of one lost flit on the wire, from its first transmission to the resend that arrives
@@ -259,6 +268,7 @@ task automatic test_replay_storm_4beat();
   u_ba.byte_err = byte_err;
   u_ab.check_order = 1;
   u_ba.check_order = 1;
+  loss_check_repeats();
   measure_r_rate(rate);
   wait_traffic(200000);
   loss_check(0);
