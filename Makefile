@@ -20,7 +20,10 @@ TB_F     := dv/tb/bry_tb.f
 SVA_F    := dv/sva/bry_sva.f
 VENV     := $(BUILD)/venv
 PYTHON   := $(VENV)/bin/python3
-TB_DIR   := $(BUILD)/tb$(if $(DEPTH),_d$(DEPTH))$(if $(REORDER_DEPTH),_r$(REORDER_DEPTH))
+TB_CONFIG := $(shell bash dv/list_fields.sh --suffix $(if $(DEPTH),DEPTH=$(DEPTH)) \
+             $(if $(REORDER_DEPTH),REORDER_DEPTH=$(REORDER_DEPTH)) || echo error)
+$(if $(filter error,$(TB_CONFIG)),$(error DEPTH and REORDER_DEPTH take a whole number))
+TB_DIR   := $(BUILD)/tb$(TB_CONFIG)
 TB_BIN   := $(TB_DIR)/Vbry_tb_top
 RTL_SRC  := $(shell sed -e 's/\#.*//' $(RTL_F) 2>/dev/null)
 TB_SRC   := $(wildcard dv/tb/*.sv dv/tests/*.svh dv/sva/*.sv)
@@ -90,8 +93,7 @@ $(TB_BIN): $(RTL_SRC) $(TB_SRC) $(RTL_F) $(TB_F) $(SVA_F) $(COV_VLT)
 sim: $(TB_BIN)
 
 # Build the simulator of every other configuration that the regression list names
-LIST_CONFIGS := $(shell awk '!/^\#/ {c = ""; for (i = 6; i <= NF; i++) if ($$i ~ /DEPTH=/) c = c "," $$i; \
-                  if (c != "") print substr(c, 2)}' $(REGRESS_LIST) 2>/dev/null | sort -u)
+LIST_CONFIGS := $(shell bash dv/list_fields.sh --configs $(REGRESS_LIST))
 
 list-sims:
 	@pids=; \

@@ -1,20 +1,22 @@
 # Regression list fields
 
 # Read the fields after byte_err of one regress.list line: known, DEPTH=N,
-# REORDER_DEPTH=N and FLIT_DUMP=N. Sets line_status, line_config, the suffix of
-# the simulator folder that make test builds for those depths (empty for the
-# default one), and line_dump, the flit count to dump and check (empty for none).
-# Any other field fails the line.
+# REORDER_DEPTH=N and FLIT_DUMP=N. Sets line_status, line_depth, line_reorder,
+# line_config, the suffix of the simulator folder that make test builds for
+# those depths (empty for the default one), and line_dump, the flit count to
+# dump and check (empty for none). Any other field fails the line.
 list_fields() {
-  local field depth= reorder=
+  local field
   line_status=
+  line_depth=
+  line_reorder=
   line_config=
   line_dump=
   for field in "$@"; do
     case "$field" in
       known) line_status=known ;;
-      DEPTH=[0-9]*) depth=${field#DEPTH=} ;;
-      REORDER_DEPTH=[0-9]*) reorder=${field#REORDER_DEPTH=} ;;
+      DEPTH=[0-9]*) line_depth=${field#DEPTH=} ;;
+      REORDER_DEPTH=[0-9]*) line_reorder=${field#REORDER_DEPTH=} ;;
       FLIT_DUMP=[1-9]*) line_dump=${field#FLIT_DUMP=} ;;
       *) return 1 ;;
     esac
@@ -22,5 +24,44 @@ list_fields() {
       *[!0-9]*) [ "$field" = known ] || return 1 ;;
     esac
   done
-  line_config=${depth:+_d$depth}${reorder:+_r$reorder}
+  line_config=${line_depth:+_d$line_depth}${line_reorder:+_r$line_reorder}
 }
+
+# Print every depth setting that a list names, one a line, as DEPTH=N and
+# REORDER_DEPTH=N joined by a comma
+list_configs() {
+  local name kind seed flit_err byte_err fields setting
+  while read -r name kind seed flit_err byte_err fields; do
+    case "$name" in '' | \#*) continue ;; esac
+    # shellcheck disable=SC2086
+    if [ -z "$byte_err" ] || ! list_fields $fields; then
+      echo "list_fields: unparsed line in $1: $name $kind $seed $flit_err $byte_err $fields" >&2
+      return 1
+    fi
+    [ -n "$line_config" ] || continue
+    setting=${line_depth:+DEPTH=$line_depth}
+    setting=$setting${line_reorder:+${setting:+,}REORDER_DEPTH=$line_reorder}
+    echo "$setting"
+  done < "$1"
+}
+
+# Give make the simulator folder suffix of some fields, or the depth settings
+# of a list, when run rather than sourced
+if [ "${BASH_SOURCE[0]}" = "$0" ]; then
+  case "${1:-}" in
+    --suffix)
+      shift
+      list_fields "$@" || { echo "list_fields: bad depth setting: $*" >&2; exit 1; }
+      echo "$line_config"
+      ;;
+    --configs)
+      [ -f "${2:-}" ] || { echo "list_fields: no list ${2:-}" >&2; exit 1; }
+      configs=$(list_configs "$2") || exit 1
+      [ -z "$configs" ] || sort -u <<< "$configs"
+      ;;
+    *)
+      echo "usage: $0 --suffix [DEPTH=N] [REORDER_DEPTH=N] | --configs LIST" >&2
+      exit 1
+      ;;
+  esac
+fi
