@@ -1,15 +1,15 @@
 # M21 equivalence of bry_protect_rx
 
 [gold]
-read_slang -D SYNTHESIS --top bry_protect_rx_eq rtl/bry_pkg.sv rtl/bry_fec_pkg.sv rtl/if/bry_flit_if.sv rtl/if/bry_wire_if.sv rtl/if/bry_event_if.sv rtl/bry_crc32.sv rtl/bry_rs_syndrome.sv rtl/bry_rs_locate.sv rtl/bry_protect_rx.sv shell/bry_protect_rx_eq.sv
-hierarchy -top bry_protect_rx_eq
+read_slang -D SYNTHESIS --top bry_protect_rx_flat rtl/bry_pkg.sv rtl/bry_fec_pkg.sv rtl/if/bry_flit_if.sv rtl/if/bry_wire_if.sv rtl/if/bry_event_if.sv rtl/bry_crc32.sv rtl/bry_rs_syndrome.sv rtl/bry_rs_locate.sv rtl/bry_protect_rx.sv syn/bry_protect_rx_flat.sv
+hierarchy -top bry_protect_rx_flat
 proc
 flatten
 opt_clean
 
 [gate]
-read_slang -D SYNTHESIS --top bry_protect_rx_eq rtl/bry_pkg.sv rtl/bry_fec_pkg.sv rtl/if/bry_flit_if.sv rtl/if/bry_wire_if.sv rtl/if/bry_event_if.sv rtl/bry_crc32.sv rtl/bry_rs_syndrome.sv rtl/bry_rs_locate.sv gate/bry_protect_rx.sv shell/bry_protect_rx_eq.sv
-hierarchy -top bry_protect_rx_eq
+read_slang -D SYNTHESIS --top bry_protect_rx_flat rtl/bry_pkg.sv rtl/bry_fec_pkg.sv rtl/if/bry_flit_if.sv rtl/if/bry_wire_if.sv rtl/if/bry_event_if.sv rtl/bry_crc32.sv rtl/bry_rs_syndrome.sv rtl/bry_rs_locate.sv gate/bry_protect_rx.sv syn/bry_protect_rx_flat.sv
+hierarchy -top bry_protect_rx_flat
 proc
 flatten
 opt_clean

@@ -1,8 +1,8 @@
 # M25 equivalence of bry_pack
 
 [gold]
-read_slang -D SYNTHESIS --top bry_pack_eq rtl/bry_pkg.sv rtl/if/bry_ax_if.sv rtl/if/bry_wstage_if.sv rtl/if/bry_rstage_if.sv rtl/if/bry_b_if.sv rtl/if/bry_payload_if.sv rtl/if/bry_peer_if.sv rtl/if/bry_link_if.sv rtl/bry_pack.sv shell/bry_pack_eq.sv
-hierarchy -top bry_pack_eq
+read_slang -D SYNTHESIS --top bry_pack_flat rtl/bry_pkg.sv rtl/if/bry_ax_if.sv rtl/if/bry_wstage_if.sv rtl/if/bry_rstage_if.sv rtl/if/bry_b_if.sv rtl/if/bry_payload_if.sv rtl/if/bry_peer_if.sv rtl/if/bry_link_if.sv rtl/bry_pack.sv syn/bry_pack_flat.sv
+hierarchy -top bry_pack_flat
 proc
 flatten
 memory -nomap
@@ -10,8 +10,8 @@ memory_map
 opt_clean
 
 [gate]
-read_slang -D SYNTHESIS --top bry_pack_eq rtl/bry_pkg.sv rtl/if/bry_ax_if.sv rtl/if/bry_wstage_if.sv rtl/if/bry_rstage_if.sv rtl/if/bry_b_if.sv rtl/if/bry_payload_if.sv rtl/if/bry_peer_if.sv rtl/if/bry_link_if.sv gate/bry_pack.sv shell/bry_pack_eq.sv
-hierarchy -top bry_pack_eq
+read_slang -D SYNTHESIS --top bry_pack_flat rtl/bry_pkg.sv rtl/if/bry_ax_if.sv rtl/if/bry_wstage_if.sv rtl/if/bry_rstage_if.sv rtl/if/bry_b_if.sv rtl/if/bry_payload_if.sv rtl/if/bry_peer_if.sv rtl/if/bry_link_if.sv gate/bry_pack.sv syn/bry_pack_flat.sv
+hierarchy -top bry_pack_flat
 proc
 flatten
 memory -nomap

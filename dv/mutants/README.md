@@ -82,9 +82,9 @@ make formal PROOF=m25_eq BUILD=build
 
 formal/mutant_eq/run.sh takes the row from mutants.tsv and applies it to a copy of the file in the
 build folder, as the mutation runner does. It then runs eqy with the unit in rtl/ as the gold
-design and the copy as the gate design. A shell module with flat ports (bry_protect_rx_eq or
-bry_pack_eq) wraps the unit, so every output port of the unit is compared. bry_pack keeps its
-default sizes.
+design and the copy as the gate design. The layout wrapper with flat ports (bry_protect_rx_flat or
+bry_pack_flat in syn/) wraps the unit, so every output port of the unit is compared. bry_pack keeps
+its default sizes.
 
 eqy matches registers and nets by name and proves one partition for each matched signal, with the
 matched inputs of the partition assumed equal in both designs. The registers listed below are left
