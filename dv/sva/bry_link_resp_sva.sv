@@ -37,6 +37,9 @@ module bry_link_resp_sva #(
   localparam int unsigned CountW = 16;
   localparam int unsigned AgeW = 16;
   localparam logic [AgeW-1:0] AgeMax = '1;
+  localparam int unsigned Channels = 2;
+  localparam int unsigned ChannelR = 0;
+  localparam int unsigned ChannelB = 1;
 
   // Bound and ack loop from the channel round trip
   logic [31:0] ack_loop;
@@ -45,24 +48,18 @@ module bry_link_resp_sva #(
   assign ack_loop = OwnLoop + round_trip;
   assign bound = 2 * ack_loop;
 
-  // Transfers at both ports
-  logic far_ar_fire;
-  logic far_aw_fire;
-  logic far_r_fire;
-  logic far_b_fire;
-  logic near_r_fire;
-  logic near_b_fire;
-  logic near_r_refused;
-  logic near_b_refused;
+  // Transfers at both ports, with R in bit 0 and B in bit 1 of each vector
+  logic                far_ar_fire;
+  logic                far_aw_fire;
+  logic [Channels-1:0] far_fire;
+  logic [Channels-1:0] near_fire;
+  logic [Channels-1:0] near_refused;
 
-  assign far_ar_fire = far_arvalid && far_arready;
-  assign far_aw_fire = far_awvalid && far_awready;
-  assign far_r_fire = far_rvalid && far_rready;
-  assign far_b_fire = far_bvalid && far_bready;
-  assign near_r_fire = near_rvalid && near_rready;
-  assign near_b_fire = near_bvalid && near_bready;
-  assign near_r_refused = near_rvalid && !near_rready;
-  assign near_b_refused = near_bvalid && !near_bready;
+  assign far_ar_fire  = far_arvalid && far_arready;
+  assign far_aw_fire  = far_awvalid && far_awready;
+  assign far_fire     = {far_bvalid && far_bready, far_rvalid && far_rready};
+  assign near_fire    = {near_bvalid && near_bready, near_rvalid && near_rready};
+  assign near_refused = {near_bvalid && !near_bready, near_rvalid && !near_rready};
 
   // Count what the far subordinate still owes the far manager port
   logic [CountW-1:0] far_beats_q;
@@ -74,8 +71,8 @@ module bry_link_resp_sva #(
       far_writes_q <= '0;
     end else begin
       far_beats_q <= far_beats_q + (far_ar_fire ? CountW'(far_arlen) + 1'b1 : '0)
-          - CountW'(far_r_fire);
-      far_writes_q <= far_writes_q + CountW'(far_aw_fire) - CountW'(far_b_fire);
+          - CountW'(far_fire[ChannelR]);
+      far_writes_q <= far_writes_q + CountW'(far_aw_fire) - CountW'(far_fire[ChannelB]);
     end
   end
 
@@ -124,8 +121,7 @@ module bry_link_resp_sva #(
 
   // Count responses between the far manager port and the near subordinate port. A local
   // completion at the near port can only lower the count, so it floors at zero.
-  logic [CountW-1:0] pend_r_q;
-  logic [CountW-1:0] pend_b_q;
+  logic [Channels-1:0][CountW-1:0] pend_q;
 
   function automatic logic [CountW-1:0] step(logic [CountW-1:0] count, logic arrive, logic leave);
     if (arrive && !leave) return count + 1'b1;
@@ -134,12 +130,12 @@ module bry_link_resp_sva #(
   endfunction
 
   always_ff @(posedge clk) begin
-    if (resync_q || far_fresh || near_fresh) begin
-      pend_r_q <= '0;
-      pend_b_q <= '0;
-    end else begin
-      pend_r_q <= step(pend_r_q, far_r_fire, near_r_fire);
-      pend_b_q <= step(pend_b_q, far_b_fire, near_b_fire);
+    for (int channel = 0; channel < Channels; channel++) begin
+      if (resync_q || far_fresh || near_fresh) begin
+        pend_q[channel] <= '0;
+      end else begin
+        pend_q[channel] <= step(pend_q[channel], far_fire[channel], near_fire[channel]);
+      end
     end
   end
 
@@ -173,45 +169,38 @@ module bry_link_resp_sva #(
   assign excused = resync_q || !far_data_ok || !near_data_ok || replay;
 
   // Count the cycles that each channel waits with a response owed and READY not refusing one
-  logic [AgeW-1:0] age_r_q;
-  logic [AgeW-1:0] age_b_q;
+  logic [Channels-1:0][AgeW-1:0] age_q;
   logic checking;
 
   assign checking = far_rst_n && near_rst_n;
 
   always_ff @(posedge clk) begin
-    if (!checking || excused || pend_r_q == '0 || near_r_fire || near_r_refused) begin
-      age_r_q <= '0;
-    end else if (age_r_q != AgeMax) begin
-      age_r_q <= age_r_q + 1'b1;
-    end
-    if (!checking || excused || pend_b_q == '0 || near_b_fire || near_b_refused) begin
-      age_b_q <= '0;
-    end else if (age_b_q != AgeMax) begin
-      age_b_q <= age_b_q + 1'b1;
+    for (int channel = 0; channel < Channels; channel++) begin
+      if (!checking || excused || pend_q[channel] == '0 || near_fire[channel] ||
+          near_refused[channel]) begin
+        age_q[channel] <= '0;
+      end else if (age_q[channel] != AgeMax) begin
+        age_q[channel] <= age_q[channel] + 1'b1;
+      end
     end
   end
 
   // Record the longest waits and how much of the run was checked
-  longint longest_r = 0;
-  longint longest_b = 0;
-  longint bound_r = 0;
-  longint bound_b = 0;
+  longint longest[Channels] = '{default: 0};
+  longint longest_bound[Channels] = '{default: 0};
   longint checked = 0;
   longint held_off = 0;
   longint resends = 0;
 
   always @(posedge clk) begin
     if (checking) begin
-      if (longint'(age_r_q) > longest_r) begin
-        longest_r = longint'(age_r_q);
-        bound_r   = longint'(bound);
+      for (int channel = 0; channel < Channels; channel++) begin
+        if (longint'(age_q[channel]) > longest[channel]) begin
+          longest[channel] = longint'(age_q[channel]);
+          longest_bound[channel] = longint'(bound);
+        end
       end
-      if (longint'(age_b_q) > longest_b) begin
-        longest_b = longint'(age_b_q);
-        bound_b   = longint'(bound);
-      end
-      if (pend_r_q != '0 || pend_b_q != '0) begin
+      if (pend_q != '0) begin
         if (excused) held_off++;
         else checked++;
       end
@@ -222,24 +211,38 @@ module bry_link_resp_sva #(
   final begin
     $display(
         "STATS %s responses: longest wait R %0d cycles (bound %0d), B %0d cycles (bound %0d), %0d cycles checked, %0d held off, %0d resend pulses",
-        Name, longest_r, bound_r, longest_b, bound_b, checked, held_off, resends);
+        Name, longest[ChannelR], longest_bound[ChannelR], longest[ChannelB],
+        longest_bound[ChannelB], checked, held_off, resends);
   end
 
   // A pending response reaches the near port within the bound
   a_resp_r_bound :
-  assert property (@(posedge clk) disable iff (!checking) 32'(age_r_q) < bound)
+  assert property (@(posedge clk) disable iff (!checking) 32'(age_q[ChannelR]) < bound)
   else
-    $error("%s: no R beat for %0d cycles with %0d owed, bound %0d", Name, age_r_q, pend_r_q, bound);
+    $error(
+        "%s: no R beat for %0d cycles with %0d owed, bound %0d",
+        Name,
+        age_q[ChannelR],
+        pend_q[ChannelR],
+        bound
+    );
 
   a_resp_b_bound :
-  assert property (@(posedge clk) disable iff (!checking) 32'(age_b_q) < bound)
-  else $error("%s: no B for %0d cycles with %0d owed, bound %0d", Name, age_b_q, pend_b_q, bound);
+  assert property (@(posedge clk) disable iff (!checking) 32'(age_q[ChannelB]) < bound)
+  else
+    $error(
+        "%s: no B for %0d cycles with %0d owed, bound %0d",
+        Name,
+        age_q[ChannelB],
+        pend_q[ChannelB],
+        bound
+    );
 
   c_resp_r_waited :
-  cover property (@(posedge clk) disable iff (!checking) near_r_fire && age_r_q != '0);
+  cover property (@(posedge clk) disable iff (!checking) near_fire[ChannelR] && age_q[ChannelR] != '0);
 
   c_resp_b_waited :
-  cover property (@(posedge clk) disable iff (!checking) near_b_fire && age_b_q != '0);
+  cover property (@(posedge clk) disable iff (!checking) near_fire[ChannelB] && age_q[ChannelB] != '0);
 
 endmodule
 
