@@ -3,9 +3,10 @@
 
 set -u
 
-proof="${1:-}"
+selection="${1:-}"
 build="${2:-build/formal}"
 formal_dir="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
+root="$(cd "$formal_dir/.." && pwd)"
 all_proofs="axi_sub_handshake axi_mgr_handshake seq_order credit_bound resp_bound"
 
 max_jobs="${FORMAL_JOBS:-3}"
@@ -13,12 +14,6 @@ max_jobs="${FORMAL_JOBS:-3}"
 mkdir -p "$build"
 build="$(cd "$build" && pwd)"
 export TMPDIR=/tmp
-
-if [[ -z "$proof" ]]; then
-  proofs="$all_proofs"
-else
-  proofs="$proof"
-fi
 
 # Print an option of one task from a .sby file
 sby_option() {
@@ -48,10 +43,13 @@ sby_tasks() {
 
 # Describe what a passing task shows
 describe() {
-  local file="$1" task="$2" seconds="$3" mode engine depth
+  local file="$1" task="$2" seconds="$3" full_depth="$4" mode engine depth
   mode="$(sby_option "$file" "$task" mode)"
   engine="$(sby_option "$file" "$task" engine)"
   depth="$(sby_option "$file" "$task" depth)"
+  if [[ -n "$full_depth" ]]; then
+    depth="$depth ($full_depth in the full proof)"
+  fi
   case "$mode" in
     prove)
       if [[ "$engine" == abc\ pdr* ]]; then
@@ -77,8 +75,164 @@ missing_units() {
     done | paste -sd, - | sed 's/,/, /g'
 }
 
+# Report the programs that the tasks of a proof call and that are not installed
+missing_tools() {
+  local file="$1" task engine word solver
+  {
+    echo sby
+    echo yosys
+    for task in $(sby_tasks "$file"); do
+      engine="$(sby_option "$file" "$task" engine)"
+      read -r -a word <<<"$engine"
+      case "${word[0]:-}" in
+        abc) echo yosys-abc ;;
+        btor) echo btormc ;;
+        smtbmc)
+          echo yosys-smtbmc
+          solver=yices
+          for item in "${word[@]:1}"; do
+            if [[ "$item" != -* ]]; then
+              solver="$item"
+              break
+            fi
+          done
+          case "$solver" in
+            yices) echo yices-smt2 ;;
+            *) echo "$solver" ;;
+          esac
+          ;;
+        *) echo "unknown-engine-${word[0]:-none}" ;;
+      esac
+    done
+  } | sort -u | while read -r tool; do
+    if ! command -v "$tool" >/dev/null 2>&1; then
+      echo "$tool"
+    fi
+  done | paste -sd, - | sed 's/,/, /g'
+}
+
+# Read the proofs to run from a list file. A line names a proof, optionally
+# followed by TASK=DEPTH for a bounded task that runs shallower than in its
+# .sby file. A line "skip NAME REASON" leaves a proof out and says why.
+declare -A lowered_depth
+declare -A skip_reason
+skipped=()
+proofs=()
+list_error=0
+read_list() {
+  local list="$1" line name item task depth
+  local -a word
+  while IFS= read -r line || [[ -n "$line" ]]; do
+    line="${line%%#*}"
+    read -r -a word <<<"$line"
+    [[ ${#word[@]} -eq 0 ]] && continue
+    if [[ "${word[0]}" == skip ]]; then
+      name="${word[1]:-}"
+      if [[ -z "$name" || ${#word[@]} -lt 3 ]]; then
+        echo "$list: a skip line needs a proof and a reason: $line"
+        list_error=1
+        continue
+      fi
+      skip_reason[$name]="${word[*]:2}"
+      skipped+=("$name")
+      continue
+    fi
+    name="${word[0]}"
+    proofs+=("$name")
+    for item in "${word[@]:1}"; do
+      if [[ ! "$item" =~ ^([a-z_0-9]+)=([0-9]+)$ ]]; then
+        echo "$list: cannot read '$item' in the line of $name"
+        list_error=1
+        continue
+      fi
+      task="${BASH_REMATCH[1]}"
+      depth="${BASH_REMATCH[2]}"
+      lowered_depth[$name $task]="$depth"
+    done
+  done <"$list"
+
+  # Check that every proof is either run or left out with its reason
+  for name in $all_proofs; do
+    if [[ " ${proofs[*]} " == *" $name "* ]]; then
+      if [[ -n "${skip_reason[$name]:-}" ]]; then
+        echo "$list: $name is both run and left out"
+        list_error=1
+      fi
+    elif [[ -z "${skip_reason[$name]:-}" ]]; then
+      echo "$list: $name is neither run nor left out"
+      list_error=1
+    fi
+  done
+}
+
+# Write a copy of a .sby file with the lowered depths of the list. Only the
+# depth of a bounded task may change, and only downwards.
+lower_depths() {
+  local name="$1" file="$2" copy="$3" key task depth full mode status=0
+  cp "$file" "$copy"
+  for key in "${!lowered_depth[@]}"; do
+    [[ "${key%% *}" == "$name" ]] || continue
+    task="${key#* }"
+    depth="${lowered_depth[$key]}"
+    mode="$(sby_option "$file" "$task" mode)"
+    full="$(sby_option "$file" "$task" depth)"
+    if [[ "$mode" != bmc || -z "$full" ]]; then
+      echo "$name: $task is not a bounded task with a depth, so its depth cannot be lowered"
+      status=1
+      continue
+    fi
+    if ((depth >= full)); then
+      echo "$name: depth $depth of $task is not below its depth $full"
+      status=1
+      continue
+    fi
+    awk -v task="$task" -v depth="$depth" '
+      /^\[/ { section = $0 }
+      section == "[options]" && $1 == task ":" && $2 == "depth" { $0 = task ": depth " depth }
+      { print }' "$copy" >"$copy.new" && mv "$copy.new" "$copy"
+    if [[ "$(sby_option "$copy" "$task" depth)" != "$depth" ]]; then
+      echo "$name: could not set the depth of $task to $depth"
+      status=1
+    fi
+  done
+  return $status
+}
+
+# Pick the proofs
+list=""
+if [[ -z "$selection" ]]; then
+  read -r -a proofs <<<"$all_proofs"
+elif [[ "$selection" == *.list ]]; then
+  list="$selection"
+  [[ -f "$list" ]] || list="$root/$selection"
+  if [[ ! -f "$list" ]]; then
+    echo "formal: ERROR (no list $selection)"
+    exit 1
+  fi
+  read_list "$list"
+  if ((list_error)); then
+    echo "formal: FAIL (list $selection not read, no proof run)"
+    exit 1
+  fi
+  for name in "${skipped[@]}"; do
+    echo "$name: not run (${skip_reason[$name]})"
+  done
+else
+  read -r -a proofs <<<"$selection"
+fi
+
+# Join the shared job pool, if there is one, so that each task holds a slot
+in_pool=0
+if [[ -n "${BRY_POOL:-}" && -p "${BRY_POOL}" ]]; then
+  source "$root/dv/job_pool.sh"
+  pool_open 1
+  in_pool=1
+fi
+
 failed=0
-for name in $proofs; do
+queue=()
+declare -A proof_file
+for name in "${proofs[@]}"; do
   # Mutant equivalence runs under eqy
   case "$name" in
     m[0-9]*_eq | m[0-9]*_control)
@@ -101,39 +255,79 @@ for name in $proofs; do
     continue
   fi
 
-  # Start the tasks of the proof, at most max_jobs at a time
-  echo "$name: running $(sby_tasks "$file" | paste -sd' ' -)"
-  for task in $(sby_tasks "$file"); do
-    workdir="$build/${name}_$task"
-    while (($(jobs -rp | wc -l) >= max_jobs)); do
-      wait -n
-    done
-    echo "$name: starting $task"
-    (
-      start=$SECONDS
-      cd "$formal_dir" && sby -f -d "$workdir" "$file" "$task" >"$build/${name}_$task.log" 2>&1
-      echo $((SECONDS - start)) >"$build/${name}_$task.seconds"
-      echo "$name: $task finished after $((SECONDS - start)) s, load average $(cut -d' ' -f1 /proc/loadavg)"
-    ) &
-  done
-  wait
+  missing="$(missing_tools "$file")"
+  if [[ -n "$missing" ]]; then
+    echo "$name: FAIL (missing tool $missing)"
+    failed=1
+    continue
+  fi
 
-  # Collect task results
+  # Run a list's lowered depths from a copy in the build folder
+  copy="$build/$name.sby"
+  if ! lower_depths "$name" "$file" "$copy"; then
+    echo "$name: FAIL (depths of the list not applied)"
+    failed=1
+    continue
+  fi
+  proof_file[$name]="$copy"
+
+  echo "$name: tasks $(sby_tasks "$copy" | paste -sd' ' -)"
+  for task in $(sby_tasks "$copy"); do
+    queue+=("$name $task")
+  done
+done
+
+# Run the tasks of every proof, at most max_jobs at a time
+for entry in "${queue[@]}"; do
+  read -r name task <<<"$entry"
+  workdir="$build/${name}_$task"
+  rm -rf "$workdir" "$workdir.seconds"
+  while (($(jobs -rp | wc -l) >= max_jobs)); do
+    wait -n
+  done
+  (
+    trap - EXIT
+    ((in_pool)) && pool_take 1
+    limit="$(sby_option "${proof_file[$name]}" "$task" timeout)"
+    echo "$name: starting $task, limit ${limit:-none} s"
+    start=$SECONDS
+    cd "$formal_dir" && sby -f -d "$workdir" "${proof_file[$name]}" "$task" >"$workdir.log" 2>&1
+    echo $((SECONDS - start)) >"$workdir.seconds"
+    echo "$name: $task finished after $((SECONDS - start)) s, load average $(cut -d' ' -f1 /proc/loadavg)"
+    ((in_pool)) && pool_give 1
+  ) &
+done
+wait
+
+# Collect task results
+longest=0
+longest_task=""
+for name in "${proofs[@]}"; do
+  [[ -n "${proof_file[$name]:-}" ]] || continue
   verdict="PASS"
   details=()
-  for task in $(sby_tasks "$file"); do
+  for task in $(sby_tasks "${proof_file[$name]}"); do
     workdir="$build/${name}_$task"
     status="ERROR"
     if [[ -f "$workdir/status" ]]; then
       status="$(awk '{ print $1; exit }' "$workdir/status")"
     fi
-    seconds="$(cat "$build/${name}_$task.seconds" 2>/dev/null || echo 0)"
+    seconds="$(cat "$workdir.seconds" 2>/dev/null || echo 0)"
+    limit="$(sby_option "${proof_file[$name]}" "$task" timeout)"
+    if ((seconds > longest)); then
+      longest=$seconds
+      longest_task="$name $task, limit ${limit:-none} s"
+    fi
     if [[ "$status" == "PASS" ]]; then
       # Read the options that the task ran with, not the .sby as it is now
-      details+=("$(describe "$workdir/config.sby" "$task" "$seconds")")
+      full_depth=""
+      if [[ -n "${lowered_depth[$name $task]:-}" ]]; then
+        full_depth="$(sby_option "$formal_dir/$name.sby" "$task" depth)"
+      fi
+      details+=("$(describe "$workdir/config.sby" "$task" "$seconds" "$full_depth")")
     else
       verdict="FAIL"
-      details+=("$task: $status, see $build/${name}_$task.log")
+      details+=("$task: $status, see $workdir.log")
     fi
   done
 
@@ -144,4 +338,7 @@ for name in $proofs; do
   fi
 done
 
+if [[ -n "$longest_task" ]]; then
+  echo "formal: longest task $longest s ($longest_task)"
+fi
 exit $failed
