@@ -15,24 +15,31 @@ through the same channel.
 Running the proofs
 ------------------
 
-=====================================================================  ========================================
+=====================================================================  ==================================================
 Command                                                                What it does
-=====================================================================  ========================================
+=====================================================================  ==================================================
 ``make formal``                                                        Every proof
 ``make formal PROOF=seq_order``                                        One proof
-``make formal PROOF="axi_sub_handshake axi_mgr_handshake seq_order"``  The three proofs that pass
+``make formal PROOF="axi_sub_handshake axi_mgr_handshake seq_order"``  The three proofs that pass, at full depth
+``make formal PROOF=formal/ci.list``                                   The proofs that CI runs, at the depths of the list
 ``bash formal/run.sh NAME DIR``                                        The same without make, work files in DIR
-=====================================================================  ========================================
+=====================================================================  ==================================================
 
-Each proof is one ``.sby`` file in ``formal/``. ``run.sh`` runs the tasks of a
-proof at most three at a time (``FORMAL_JOBS`` changes the limit), reports
-each task as it starts and as it ends, with its run time and the load
-average, and then prints one line per proof with the result of every task,
-its engine, its depth (or ``unbounded``) and its run time. It exits non-zero
-when any task fails, errors, times out or stays undecided. A proof whose
-units are missing from ``rtl/`` is reported as ``FAIL (missing unit ...)``.
-Work files go to ``build/formal/NAME_TASK``, and the sby output of each task
-to ``build/formal/NAME_TASK.log``.
+Each proof is one ``.sby`` file in ``formal/``. ``run.sh`` runs the tasks of
+every selected proof together, at most three at a time (``FORMAL_JOBS``
+changes the limit), reports each task as it starts, with its time limit, and
+as it ends, with its run time and the load average. It then prints one line
+per proof with the result of every task, its engine, its depth (or
+``unbounded``) and its run time, and last the longest task against its limit.
+It exits non-zero when any task fails, errors, times out or stays undecided.
+A proof whose units are missing from ``rtl/`` is reported as ``FAIL (missing
+unit ...)``, and one whose engines call a program that is not installed
+(``sby``, ``yosys``, ``yosys-abc``, ``yosys-smtbmc`` or the SMT solver, such
+as ``bitwuzla`` or ``yices-smt2``) as ``FAIL (missing tool ...)``. Work files
+go to ``build/formal/NAME_TASK``, the sby output of each task to
+``build/formal/NAME_TASK.log``, and the copy of the ``.sby`` file that the
+tasks run to ``build/formal/NAME.sby``. When ``run.sh`` is started inside the
+job pool of ``.ci/run``, each task holds one slot of the pool while it runs.
 
 Yosys reads the design with ``read_slang -D SYNTHESIS``, which leaves out the
 units' own concurrent assertions (Yosys takes neither ``|->`` nor ``##``). The
@@ -47,35 +54,40 @@ whose default is the product's 128 bits. The parameter changes widths only.
 Proofs
 ------
 
-The run times below were measured with ``make formal`` on an 8-core machine
-shared with other builds, at one-minute load averages between 9 and 14.
-``seq_order`` ran one task at a time (``FORMAL_JOBS=1``) and the unit proofs
-three at a time. The cover tasks of the unit proofs took 32 s and 39 s.
+The run times below were measured with ``make formal PROOF=NAME``, three
+tasks at a time, on an 8-core machine shared with other builds, at one-minute
+load averages between 17 and 21. The cover tasks of the unit proofs took 37 s
+(``axi_sub_handshake``) and 28 s (``axi_mgr_handshake``). In this run the
+``bmc`` task of ``seq_order`` reached its 600 s limit after checking 29 of its
+31 steps, so the full ``seq_order`` proof failed. In earlier runs at load
+averages between 9 and 14, with ``seq_order`` one task at a time, the tasks
+took 63 s, 202 s, 69 s, 402 s, 235 s, 101 s, 570 s and 501 s in the order of
+the table, and every task passed.
 
 =====================  =======================================================  ============================  ========  ======
 Proof                  Shows                                                    Engine and depth              Run time  Result
 =====================  =======================================================  ============================  ========  ======
-``axi_sub_handshake``  R and B on ``s_axi`` hold VALID and payload until        ``prove``: abc pdr,           63 s      pass
+``axi_sub_handshake``  R and B on ``s_axi`` hold VALID and payload until        ``prove``: abc pdr,           72 s      pass
                        READY. B comes only for a write whose WLAST was          unbounded
                        accepted. W is accepted only after its AW, and the
                        write table never exceeds ``MaxOutstanding``.
-                       R comes only for an outstanding read, with RLAST         ``rlast``: smtbmc             202 s     pass
+                       R comes only for an outstanding read, with RLAST         ``rlast``: smtbmc             167 s     pass
                        exactly on its last beat.                                bitwuzla, depth 13
-``axi_mgr_handshake``  AW, W and AR on ``m_axi`` hold VALID and payload until   ``prove``: abc pdr,           69 s      pass
+``axi_mgr_handshake``  AW, W and AR on ``m_axi`` hold VALID and payload until   ``prove``: abc pdr,           46 s      pass
                        READY. No W beat is presented before the AW of its       unbounded
                        burst.
-                       WLAST is exactly on beat ``len+1``.                      ``wlast``: smtbmc             402 s     pass
+                       WLAST is exactly on beat ``len+1``.                      ``wlast``: smtbmc             326 s     pass
                                                                                 bitwuzla, depth 20
-``seq_order``          Every DATA flit that ``bry_replay`` takes is released    ``prove``: smtbmc bitwuzla,   235 s     pass
+``seq_order``          Every DATA flit that ``bry_replay`` takes is released    ``prove``: smtbmc bitwuzla,   351 s     pass
                        by the far ``bry_reorder`` exactly once, in order and    k-induction depth 10,
                        with its own payload, and the helper invariants hold.    unbounded, reorder depth 4
-                                                                                ``prove_drop``: smtbmc        101 s     pass
+                                                                                ``prove_drop``: smtbmc        136 s     pass
                                                                                 bitwuzla, k-induction depth
                                                                                 10, unbounded, reorder
                                                                                 depth 2
-                       The same to a bounded depth.                             ``bmc``: abc bmc3, depth 31,  570 s     pass
+                       The same to a bounded depth.                             ``bmc``: abc bmc3, depth 31,  603 s     timeout
                                                                                 reorder depth 4
-                                                                                ``bmc_drop``: abc bmc3,       501 s     pass
+                                                                                ``bmc_drop``: abc bmc3,       595 s     pass
                                                                                 depth 31, reorder depth 2
 ``credit_bound``       For every channel the sender's credits in use never      ``check``: abc bmc3,          none      no result
                        exceed the far pool, and the far receive buffer never    depth 40
@@ -96,6 +108,64 @@ and FIFOs, and abc pdr did not converge on them within 15 minutes, either as
 written or with a single watched burst, so they are proved to a bounded
 depth. The solver time grows about threefold per step past step 11, which
 sets the depths of 13 and 20.
+
+Proofs in CI
+------------
+
+The ``formal`` step of ``.ci/run`` runs ``make formal PROOF=formal/ci.list
+FORMAL_JOBS=3`` beside the mutants, in the job pool that every CI step
+shares, so at most three tasks run at once and each holds one slot. The list
+names the proofs that CI runs. Its ``skip`` lines name the proofs that CI
+leaves out, each with the reason, and ``run.sh`` prints them as ``not run``.
+A list that neither runs nor leaves out one of the five proofs, or that
+cannot be read, fails the step before any task starts, so a new proof cannot
+stay out of CI unnoticed. The step installs nothing. A missing tool, or a
+task that fails, times out or stays undecided, fails it.
+
+CI runs ``axi_mgr_handshake`` and ``axi_sub_handshake`` whole, and
+``seq_order`` with its ``bmc`` and ``bmc_drop`` tasks at depth 24 in place of
+31, because at depth 31 they run close to or past their 600 s limit on a
+loaded machine (see `Bounded tasks`_). Depth 24 still spans step 23, at which
+``cover_drop`` reaches the delivery of a dropped flit. The unbounded
+``prove`` and ``prove_drop`` tasks run in CI unchanged, and ``make formal
+PROOF=seq_order`` keeps depth 31. ``credit_bound`` and ``resp_bound`` are
+left out, because the model preparation of their link harness does not
+finish (see `Link harness`_).
+
+The table gives four runs of the step alone, each in a job pool of eight
+slots as ``.ci/run`` makes it, on the 8-core machine shared with other
+builds. The first two ran four tasks at a time. The second failed, because
+``prove`` of ``seq_order`` timed out, and the step now runs three at a time.
+
+===============================  ==========================  ======  =============  ==============  ============  ============
+Task                             Engine and depth            Limit   Run 1          Run 2           Run 3         Run 4
+                                                                     4 at a time,   4 at a time,    3 at a time,  3 at a time,
+                                                                     load 12 to 23  load 10 to 15   load 6 to 18  load 5 to 14
+===============================  ==========================  ======  =============  ==============  ============  ============
+``axi_mgr_handshake`` ``prove``  abc pdr, unbounded          1500 s  97 s           84 s            70 s          28 s
+``axi_mgr_handshake`` ``wlast``  smtbmc bitwuzla, depth 20   1500 s  648 s          786 s           498 s         324 s
+``axi_mgr_handshake`` ``cover``  smtbmc yices, depth 24      1500 s  38 s           41 s            41 s          18 s
+``seq_order`` ``prove``          smtbmc bitwuzla, unbounded  600 s   556 s          603 s, timeout  362 s         234 s
+``seq_order`` ``prove_drop``     smtbmc bitwuzla, unbounded  600 s   224 s          230 s           170 s         89 s
+``seq_order`` ``bmc``            abc bmc3, depth 24          600 s   305 s          316 s           148 s         115 s
+``seq_order`` ``bmc_drop``       abc bmc3, depth 24          600 s   208 s          244 s           99 s          79 s
+``seq_order`` ``cover``          smtbmc yices, depth 28      600 s   16 s           17 s            14 s          10 s
+``seq_order`` ``cover_drop``     smtbmc yices, depth 28      600 s   26 s           28 s            19 s          14 s
+``axi_sub_handshake`` ``prove``  abc pdr, unbounded          1500 s  86 s           98 s            50 s          46 s
+``axi_sub_handshake`` ``rlast``  smtbmc bitwuzla, depth 13   1500 s  194 s          281 s           171 s         171 s
+``axi_sub_handshake`` ``cover``  smtbmc yices, depth 24      1500 s  24 s           45 s            18 s          16 s
+The whole step                                                       665 s, pass    797 s, fail     658 s, pass   482 s, pass
+===============================  ==========================  ======  =============  ==============  ============  ============
+
+``prove`` of ``seq_order`` is the task closest to its limit. It needs about
+230 s of processor time, and alone it took 229 s at a load average near 15.
+The kernel shares the processors between the login sessions that have work
+(``sched_autogroup_enabled`` is 1), and every task of the step runs in one
+session, so the tasks divide that session's part of the machine between
+them. With the builds of other sessions on the machine, the task took 234 s
+to 603 s in the step. On a machine that runs only CI, the pool keeps one job
+per core and the task should take close to its 229 s, but this has not been
+measured.
 
 Sequencing proof
 ----------------
@@ -223,7 +293,12 @@ in header stage 3 turns into an ack for a flit that was never received.
 
 In ``make formal PROOF=seq_order``, one task at a time at a load average
 between 13 and 14, ``prove`` took 235 s and ``prove_drop`` 101 s. A separate
-sby run of ``prove`` took 347 s at a load average near 11. Each task has a
+sby run of ``prove`` took 347 s at a load average near 11. Three tasks at a
+time at load averages between 18 and 21 they took 351 s and 136 s. A separate
+sby run of ``prove`` took 273 s at a load average near 12, beside the same
+task with an induction length of 11 (283 s) and with smtbmc and boolector
+(stopped unfinished after 352 s), so neither change replaces the present
+setting. Each task has a
 ``timeout`` of 600 s, the ten minutes given to one proof task. The solver
 makes the difference, and the helper invariants are unchanged: earlier runs
 of the same induction with yices took 1,529 s to 1,640 s for ``prove`` and
@@ -249,6 +324,12 @@ depth 31 covers about 10 flits and a loss with its resend, but not a wrap of
 the 16 sequence numbers. Solver time roughly doubles per step from step 26.
 In ``make formal PROOF=seq_order``, one task at a time at a load average
 between 10 and 13, they took 570 s and 501 s, close to their 600 s limit.
+Three tasks at a time at load averages between 17 and 21, ``bmc`` timed out
+at 603 s after checking 29 of its 31 steps, and ``bmc_drop`` passed in 595 s.
+In a further run of the same six tasks, three at a time at load averages
+between 8 and 12, ``bmc`` timed out again at 601 s (``prove`` took 395 s),
+and that run was stopped before ``bmc_drop`` ended.
+CI therefore runs both at depth 24 (see `Proofs in CI`_).
 The other engines were slower on ``bmc``: smtbmc with bitwuzla took 801 s,
 and smtbmc with yices was stopped at step 22 after 8 minutes, so the bounded
 tasks stay on abc bmc3.
@@ -435,5 +516,6 @@ Not proved
 - Nothing crosses ``bry_protect`` or ``bry_lsm``. Training, retraining, link
   failure and the clear are outside the sequencing and link harnesses.
 - The unit proofs of RLAST and WLAST are bounded.
+- CI runs the bounded ``seq_order`` tasks to depth 24, not 31.
 - Liveness is not proved, because the response bound proof has not run. The
   bound is checked only in simulation, by ``bry_link_resp_sva``.
