@@ -29,9 +29,16 @@ errors. ``DEPTH=n`` sets the replay and reorder depths of both instances, and
 A line of the list that ends in ``DEPTH=n`` or ``REORDER_DEPTH=n`` runs on
 that simulator, and ``make test`` builds every simulator that the list names.
 The regression has one such line, ``drop_catch_up``, which needs a reorder
-buffer smaller than the send window.
+buffer smaller than the send window. A line that ends in ``FLIT_DUMP=n``
+dumps the first ``n`` flits of each direction, and the model checks their
+CRC and RS parity and the channel's errors against the FEC and CRC
+reference. ``rand_traffic`` seed 3 with channel errors runs that way.
 
-A test passes only on its ``PASS`` line. Its log is
+A test passes only on its ``PASS`` line. The verdict counts every failed
+assertion, including those that a raised error limit lets the run go past,
+every BFM error and every wire check error of the channel model, leaving out
+only the ones that a test provokes on purpose with a forged header. The run
+scripts also fail a test whose log holds an assertion or ``%Error`` line. Its log is
 ``build/logs/name_seed.log``, and the files that the model writes for it are
 in ``build/tb/cases/name.seed``.
 The runner prints the ``MEASURE`` lines of each test, which give a figure with
@@ -101,11 +108,14 @@ test needs it, and checks that watch the resends on the wire.
    * - ``check_runs``
      - Follows each resend run on the wire. Fails a run whose first flit no
        NAK named when no replay timeout or retrain was due, a full resend
-       that does not start at the oldest held flit, a NAK run that leaves
-       the widest range named for its first flit, a run that goes backwards
-       or passes over a held flit that no header has freed, and a full
-       resend that stops with unfreed held flits left (checked 64 cycles
-       later, so that a retrain can cancel it)
+       that does not start at the oldest held flit, a NAK run that does not
+       walk its whole range from its first held flit, a run that goes
+       backwards or passes over a held flit that no header has freed, a run
+       that stops early without a free that explains it, a full resend that
+       stops with unfreed held flits left (checked 64 cycles later, so that
+       a retrain can cancel it), and a new DATA flit sent after a retrain
+       before the full resend. Headers that a retraining receiver cannot
+       take free nothing.
    * - ``check_skip``
      - Fails a resend of a flit that was freed after the resend started.
        A margin of 40 cycles covers the pipelines of the two instances.
@@ -395,8 +405,10 @@ cycles.
    * - ``retrain_during_replay``
      - 1
      - A run of 32 flits is dropped in one direction, and the sender retrains
-       while its resend of the NAK'd flits runs. Every transaction completes
-       once, and only that side counts a retrain.
+       while its resend of the NAK'd flits runs. With ``check_runs`` on, the
+       retrain ends the NAK resend and the full resend goes out before any
+       new flit. Every transaction completes once, and only that side counts
+       a retrain.
    * - ``one_side_retrain``
      - 1
      - Only one instance retrains and realigns on the running stream
@@ -415,7 +427,10 @@ cycles.
    * - ``link_fail_partial``
      - 1
      - Retrain limit exceeded with reads part-delivered and writes
-       part-accepted on both sides. Their remaining beats and responses
+       part-accepted on both sides. The far memories build that state at any
+       seed: they hold WREADY low inside a burst until each side's W channel
+       stalls, and stop R until each side has a read part-delivered, before
+       the channel is cut. Their remaining beats and responses
        complete with SLVERR, SLVERR beats carry zero data, new requests get
        SLVERR at once, then a new session.
    * - ``peer_reset``

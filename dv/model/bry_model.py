@@ -692,8 +692,9 @@ def peer_reset_case(model, rng, reset_side, never):
 def partial_old_session(model, rng, name, count, read_base, write_base):
     """Reads of 4 to 16 beats and 11-beat writes, one for one.
 
-    Eleven does not divide the 64-beat W staging or the 512-beat W credit
-    pool, so a dead link usually stops the W channel inside a burst.
+    The test stalls the far memories so that a W burst and an R burst are
+    cut part-way when the link dies; the traffic only has to keep both
+    channels busy.
     """
     side = model.sides[name]
     for index in range(count):
