@@ -467,6 +467,12 @@ cycles.
      - The PHY of A drops ``phy_train_done`` in mid-traffic and holds training
        past one ``TRAIN_TIMEOUT``. A counts two retrains and B none, and every
        transaction completes once.
+   * - ``train_fail``
+     - 1
+     - The PHY of A drops ``phy_train_done`` and never trains again. A stays
+       in TRAIN through three training timeouts and fails from there with
+       four retrains and one link failure counted, then both sides train
+       again once software clears and sets ``TRAIN_EN``.
    * - ``align_train_en_fall``
      - 1
      - ``TRAIN_EN`` cleared while A aligns, once before the first

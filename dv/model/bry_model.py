@@ -871,6 +871,7 @@ GENERATORS = {
 }
 GENERATORS.update({
     "train_done_drop": gen_retrain,
+    "train_fail": gen_none,
     "align_train_en_fall": gen_align_train_en_fall,
     "queue_full": gen_queue_full,
     "reset_quiet": gen_reset_quiet,

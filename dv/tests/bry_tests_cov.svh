@@ -607,6 +607,52 @@ task automatic test_reset_quiet();
   check_session();
 endtask
 
+// The PHY of A never finishes training after a drop of phy_train_done, so A fails from TRAIN
+task automatic test_train_fail();
+  logic [31:0] data;
+  longint start;
+  int last_state;
+  bit ok;
+  bit failed;
+  reset_both();
+  link_up_both();
+  write_reg("a", CovTrainTimeout, CovShortTrain);
+  train_rise_a = 0;
+  cov_drop_train_done(ok);
+
+  // A stays in TRAIN through every timeout until the retrain limit fails it
+  start = cycle;
+  failed = 0;
+  last_state = -1;
+  while (!failed && cycle - start < 5 * (CovShortTrain + CovRetrainMargin)) begin
+    read_reg("a", STATUS, data);
+    if ((data & STATUS_FAILED) != 0) begin
+      failed = 1;
+    end else begin
+      if (cov_lsm_state(data) != CovStateTrain && last_state == CovStateTrain) begin
+        fail_test($sformatf("A left TRAIN for state %0d before it failed", cov_lsm_state(data)));
+      end
+      last_state = cov_lsm_state(data);
+    end
+  end
+  if (!failed) fail_test("A never reached FAILED with its PHY held in training");
+  if (last_state != CovStateTrain) fail_test($sformatf("A failed from state %0d", last_state));
+  $display("%0d: A failed from TRAIN %0d cycles after the drop", cycle, cycle - start);
+
+  // The drop and each of the three training timeouts count a retrain, and the last one fails
+  expect_reg("a", CNT_RETRAIN, 4, "CNT_RETRAIN");
+  expect_reg("a", CNT_LINK_FAIL, 1, "CNT_LINK_FAIL");
+
+  // Software clears TRAIN_EN on both sides and trains again
+  u_a_apb.apb_write(CTRL, 32'h0);
+  u_b_apb.apb_write(CTRL, 32'h0);
+  u_ab.train_hold = 0;
+  repeat (16) @(posedge clk);
+  relink_both(40000);
+  u_ab.report();
+  u_ba.report();
+endtask
+
 // Run this group's tests
 initial begin
   logic ran;
@@ -615,6 +661,7 @@ initial begin
   ran = 1'b1;
   case (test_name)
     "train_done_drop": test_train_done_drop();
+    "train_fail": test_train_fail();
     "align_train_en_fall": test_align_train_en_fall();
     "queue_full": test_queue_full();
     "reset_quiet": test_reset_quiet();

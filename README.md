@@ -78,6 +78,7 @@ are installed into `build/venv` by the Makefile.
 
 | Command | What it does |
 |---|---|
+| `bash .ci/run` | The CI run: lint, elaboration, regression, coverage, mutants and the CI proofs side by side in one job pool |
 | `make test` | Every unit and top-level test of `dv/tests/regress.list` |
 | `make test TEST=rd_stream SEED=3` | One test |
 | `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100` | One test with channel errors |
@@ -87,7 +88,9 @@ are installed into `build/venv` by the Makefile.
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | `make model` | Murphi models |
-| `make formal PROOF=seq_order` | One SymbiYosys proof |
+| `make formal PROOF=seq_order` | One SymbiYosys proof; without `PROOF`, all five |
+| `make formal PROOF=formal/ci.list` | The proofs that CI runs |
+| `make mutants` | The mutant rows of `dv/mutants/ci.list`, each on a copy of the RTL |
 | `make synth` | ASAP7 synthesis, setup timing at the slow corner and hold timing at the fast corner |
 | `make gls` | Gate-level simulation of the synthesized netlist in Icarus, outside CI |
 | `make pnr UNIT=bry_lsm` | Layout of one unit through the OpenROAD flow, outside CI |
@@ -115,7 +118,8 @@ row says otherwise, the replay and reorder depths are the default 256.
 | Ack loop | 192 cycles modeled | 191 cycles | `make test TEST=rd_stream SEED=3` |
 | Ack loop at the replay unit, smallest usable `REPLAY_TIMEOUT` | at most 31 + C = 205 cycles, C = 174 in the testbench | 204 cycles (block 30, channel 174); 205 starts no full resend, 200 does | `make test TEST=replay_timeout_clean SEED=1`, `TEST=replay_timeout_short` |
 | Release delay with a range NAK across the sequence wrap, and with losses from A to B | at most 216 cycles | 214 cycles; 208 to 210 cycles | `make test TEST=range_nak_wrap SEED=1`, `TEST=loss_ab` |
-| Flits dropped ahead of a 128-deep reorder buffer, catch-up | range NAK within 216 cycles of the fill, lost flit within 474 cycles | 191 cycles, 466 cycles | `make test TEST=drop_catch_up SEED=1 REORDER_DEPTH=128` |
+| Flits dropped ahead of a 128-deep reorder buffer, catch-up | range NAK within 216 cycles of the fill, lost flit within 474 cycles | 191 cycles, 466 cycles; 130 flits resent for 129 NAK'd, no resend repeated without a NAK that came after it | `make test TEST=drop_catch_up SEED=1 REORDER_DEPTH=128` |
+| A resend lost again inside a range resend | recovery within 216 + `NAK_HOLDOFF` + 2 = 474 cycles | 364 cycles from the lost resend to the flit's first R beat at the far port | `make test TEST=resend_lost_in_run SEED=1` |
 | Regression | every test passes | 65 of 65 runs pass (3 unit testbenches, 62 top-level runs) | `make test` |
 | RTL line and branch coverage | at least 90% each | 99.7% of lines (1,526 of 1,530), 97.8% of branches (1,375 of 1,406) | `make test`, then `make coverage` |
 | Cover points | every point hit | 106 of 107 hit, 1 excluded with its reason in `dv/coverage.vlt` (`c_b_full`, unreachable) | `make coverage` |
@@ -126,8 +130,9 @@ row says otherwise, the replay and reorder depths are the default 256.
 | Hold at the fast corner (BC), before buffering | checked | -30.0 ps, TNS -65,280 ps, only on paths from `m_axi_rdata`, `s_axi_wdata` and `s_axi_wstrb` into staging macro write pins (2,176 endpoints), left to the hold repair of layout, which no signed-off run has shown yet. Every other unit +1.8 ps or more | `make synth` |
 | Cells and area after synthesis | none stated | 571,168 cells, 163,952 um^2 | `make synth` |
 | Macros | every array over 4,096 bits | 8 fakeram7_256x256, 206 fakeregfile_128x64, 34 fakeregfile_64x64 | `make synth` |
-| Handshake proofs of `bry_axi_sub`, `bry_axi_mgr` | pass | pass: handshake and ordering properties unbounded (abc pdr, 63 s and 69 s), RLAST bounded at depth 13 (202 s) and WLAST at depth 20 (402 s), at load averages of 9 to 12 | `make formal PROOF=axi_sub_handshake`, `make formal PROOF=axi_mgr_handshake` |
-| `seq_order` proof | exactly-once, in-order delivery, unbounded or two wraps deep, each proof within ten minutes | pass: unbounded by k-induction (smtbmc bitwuzla, induction length 10) at reorder depths 4 (235 s) and 2 (101 s), bounded at depth 31 (abc bmc3, 570 s and 501 s), covers reach a lost flit's release and the drop path, 1,434 s for the six tasks one after the other at load averages of 10 to 14 | `make formal PROOF=seq_order` |
+| Handshake proofs of `bry_axi_sub`, `bry_axi_mgr` | pass | pass: handshake and ordering properties unbounded (abc pdr, 72 s and 46 s), RLAST bounded at depth 13 (167 s) and WLAST at depth 20 (326 s), three tasks at a time at load averages of 17 to 19 | `make formal PROOF=axi_sub_handshake`, `make formal PROOF=axi_mgr_handshake` |
+| `seq_order` proof | exactly-once, in-order delivery, unbounded or two wraps deep, each proof within ten minutes | pass at load averages of 10 to 14: unbounded by k-induction (smtbmc bitwuzla, induction length 10) at reorder depths 4 (235 s) and 2 (101 s), bounded at depth 31 (abc bmc3, 570 s and 501 s), covers reach a lost flit's release and the drop path. Fail at load averages of 17 to 21: `bmc` timed out at 603 s after 29 of 31 steps, the other five tasks passed (prove 351 s, prove_drop 136 s, bmc_drop 595 s) | `make formal PROOF=seq_order` |
+| Proofs in CI | every proof of `formal/ci.list` passes within its limits | pass in 482 s (load 5 to 14), 658 s and 665 s; one run failed when `seq_order` prove took 603 s against 600 s. CI runs both handshake proofs whole and `seq_order` with its bounded tasks at depth 24 | `make formal PROOF=formal/ci.list` |
 | Response bound in simulation | every top-level test | `bry_link_resp_sva` in every direction: longest wait for a response 172 cycles against N = 2 x (31 + C) = 410 (`rand_traffic` seed 5 with errors), 624 against 1,436 in `reset_quiet`, 55 of 55 runs pass | `make test` |
 | Gate-level bring-up and reads | pass | pass: both instances reach `LINK_UP` after about 1,080 cycles, 64 of 64 R beats match | `make synth`, then `make gls` |
 | Gate-level control outputs after reset, from X | every control output known | pass: 36 control outputs of each instance known in the 8 cycles after reset (the READY and VALID outputs, the AXI response and request control fields, `apb_pready`, `apb_pslverr`, `phy_train_req`, `phy_tx_valid`, `phy_tx_sos`) | `make gls` |
@@ -165,18 +170,15 @@ a feature not yet complete.
 
 | Item | Status and reason |
 |---|---|
-| `seq_order` bounded tasks | The two bounded tasks took 570 s and 501 s against their 600 s limit at load averages of 10 to 13, so a more loaded machine can time them out, which fails the proof. `make formal` is not part of CI. |
+| `seq_order` bounded tasks | At depth 31 the bounded tasks took 570 s and 501 s against their 600 s limit at load averages of 10 to 13, and at 17 to 21 `bmc` timed out at 603 s, so `make formal PROOF=seq_order` fails on a loaded machine. CI runs both at depth 24 (79 s to 316 s), where the drop-delivery cover is reached at step 23, beside the unbounded tasks. |
+| `seq_order` prove in CI | The unbounded task needs about 230 s of CPU time against its 600 s wall-clock limit. In the CI proof step on a machine shared with other builds it took 234 s to 556 s in three runs and timed out at 603 s in a fourth, so CI on a loaded machine can fail the proof step. |
 | `credit_bound`, `resp_bound` proofs | Fail. The link harness has to run `bry_pack` and `bry_unpack` at full width, because their message layout fixes the slot at 128 bits, and sby's model preparation does not finish. The bound checkers `bry_link_credit_sva` and `bry_link_order_sva` check credits against far occupancy and delivery order in every top-level test, and `bry_link_resp_sva` checks the response bound, switched off around replays, clears and retraining. `make formal` is not part of CI. |
 | Mutants M21, M25 | Waived as equivalent and proved so by eqy, but the proofs are not part of CI and the mutant runner does not check that a cited proof passes. The registers around each changed line are left unmatched, so eqy proves that the mutant refines the unit from an undefined start of those registers, which is eqy's own rule and slightly weaker than the same power-up state for both. |
 | Layout | `bry_lsm` and `bry_unpack_bq` pass. `bry_axi_mgr` did not finish in two attempts: the first was killed for memory beside other builds, and the second, alone on the machine, passed global route with positive slack but left 6,800 routing violations 40% into the second detailed-routing pass, at 16.5 GB, when it was stopped for time. Its 4,832 flat port pins, spaced one track apart, are the likely source of the violations, because global routing used at most a quarter of any layer, but this was not traced. `bry_reorder` failed in clock tree synthesis at a 2 um macro halo and has not been run at the present 6 um. `bry_protect_tx` was stopped in its first detailed-routing pass for time. `bry_axi_sub`, `bry_pack`, `bry_replay`, `bry_protect_rx` and the other five parts of `bry_unpack` have not been laid out. A unit of 30,000 to 45,000 cells needs about two hours and 11 to 17 GB in detailed routing here, so the remaining units take a machine each for a day. |
 | Synthesis limits | The netlist is not buffered before placement, so it has 421 slew and 95 capacitance violations, and hold at the fast corner is negative (-30 ps) on paths from input ports into macro write pins, which is left to layout. In the `bry_axi_mgr` layout the flow inserted 1,555 hold buffers and estimated +30.7 ps of hold slack after global route, but that run did not finish. `make synth` took about 53 minutes beside other builds. |
 | CI time | `.ci/run` took 52 minutes (3,139 s) on a clean clone with an empty HOME, with other builds on the machine, against the half hour aimed at. It runs its steps one after the other. In the previous clean-clone run (2,752 s) the mutants took 1,852 s, mostly one Verilator build per top-level row and the test of M14, which runs to the testbench watchdog at -O0 (1,038 s), and the two regression simulators were built one after the other (296 s and 311 s). |
-| Retrain during a NAK resend | After a retrain, one slot of the interrupted NAK resend can go out before the full resend starts. With the resend check `check_runs` on, `retrain_during_replay` fails on it at cycle 2,700 (flit 528 resent while 508, the oldest held flit, waits for the full resend). A stricter resend check, not yet in the testbench, also shows new DATA 643 sent at cycle 2,698, before both. The far side takes or drops the flit, so nothing is lost, but the interface specification says that a retrain replaces a running resend. Ending the resend when the link leaves RUN removes it, but then `link_fail_partial` no longer reaches its part-accepted write, so the RTL keeps the resend until that test is rebuilt (next entry), and `retrain_during_replay` runs without `check_runs`. |
-| `link_fail_partial` precondition | The test needs a write whose W burst is stalled half-accepted on both sides when the link fails. It reaches that at seed 1, its regression seed, but not at seeds 2, 3 and 4, where one side has no such write and the test fails. The condition depends on the timing of the traffic, not on a construction. |
 | `replay_storm` at a reorder depth of 128 | With the send window of 256 against a reorder buffer of 128, the receiver drops flits that arrive too far ahead (97 to 364 a run) and asks for them again, and the efficiency falls below 97% at five of seven seeds. Both depths default to 256, where every seed run reaches the target. |
 | Seed dependence of the loss tests | `lost_flit`, `resend_corrupt`, `two_lost`, `range_nak_wrap` and `loss_ab` place their losses by construction, so a seed moves only the link-up time by a few cycles, and seeds 2 to 8 of the sweep gave the same figures. `double_loss` alternates between losses 20 and 60 flits apart. |
+| Repeated resend check | `check_repeats` lets a flit go again for a NAK that reached the sender at least 191 cycles after the flit's last resend (both channel delays and the far turn of 17 cycles). Stale NAKs arrived 189 cycles after the resend, so the margin is one header period, and a longer far turn would let a wasted resend pass unflagged. The check counts second sends only: a first resend of a flit that the far side already holds is not counted. |
 | `replay_storm` measurement noise | The error-free reference is 116.36 B/cycle at every seed, yet the storm figure exceeds 100% at 9 of 17 sweep seeds, so the 20,000-cycle window carries a few points of noise. Seed 21 passes at 97.6%. |
-| Catch-up resends | In `drop_catch_up` the sender resent 279 flits where 130 were needed (129 sequence numbers NAK'd), because NAKs still on their way when a range resend ends are acted on again. The resend rules allow this, and about 150 flit slots are lost per catch-up. The spoiled flit's 466-cycle recovery is close to its limit of 474. |
-| Resend run check | `check_runs` checks a run that could be either a NAK resend or a full resend only loosely, and checks NAK runs for skipped flits but not for stopping early. |
-| Assertion error limit | A failing concurrent assertion ends the run at Verilator's default error limit of one, which fails the test. With a raised limit a test can still print PASS, because its verdict does not count assertion failures. |
 | Verilator `$past` | In a bound checker, `$past` of a combinational net returned stale values with Verilator 5.052, so the checkers keep their own history in flops. |
