@@ -106,12 +106,12 @@ row says otherwise, the replay and reorder depths are the default 256.
 |---|---|---|---|
 | R data, 16-beat reads, one direction, 20,000 cycles | at least 104 B/cycle | 116.36 B/cycle | `make test TEST=rd_stream SEED=3` |
 | R plus W data, 50/50 mix, each direction | at least 96 B/cycle | 114.59 B/cycle each way | `make test TEST=mix_bidir SEED=1` |
-| `replay_storm`, share of the error-free figure | at least 97%, 0 lost, duplicated or reordered | 100.4% (116.87 B/cycle), 0, 0, 0 | `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100` |
+| `replay_storm`, share of the error-free figure | at least 97%, 0 lost, duplicated or reordered | 99.8% (116.18 B/cycle), 0, 0, 0 | `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100` |
 | `replay_storm`, further seeds | at least 97% | 99.9% at seed 12, 99.9% at seed 13, 0 lost, duplicated or reordered | `make test TEST=replay_storm SEED=12 FLIT_ERR=1000 BYTE_ERR=100`, `SEED=13` |
-| `replay_storm` at depths of 128 | at least 97% | 96.2% at seed 11 (a miss), 98.2% at seed 12, 99.0% at seed 13, 0 lost, duplicated or reordered | `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100 DEPTH=128`, seeds 12 and 13 |
-| `replay_storm` at a reorder depth of 128, replay depth 256 | at least 97% | 92.4% to 99.0% at seeds 14 to 20, below 97% at seeds 15 to 19 (a miss), 0 lost, duplicated or reordered | `dv/sweep.sh` with `replay_storm` seeds 14 to 20 on the `REORDER_DEPTH=128` simulator |
-| `replay_storm` with 4-beat reads | stated limit, no target | 93.4% (108.66 against 116.36 B/cycle) at seed 11, 85.6% to 92.5% at seeds 12 to 20 | `make test TEST=replay_storm_4beat SEED=11 FLIT_ERR=1000 BYTE_ERR=100`, `dv/sweep.sh` for seeds 12 to 20 |
-| Seed sweep, default depths | every run passes | 212 of 212 runs pass with the resend check on: `rand_traffic` seeds 3 to 40 at three error rates, `mix_bidir` 2 to 10, `replay_storm` 14 to 30 (97.6% to 101.0%), `replay_storm_4beat` 12 to 20, and nine loss and retrain tests at seeds 2 to 8 | `dv/sweep.sh` |
+| `replay_storm` at depths of 128 | at least 97% | measured before the resend-run and retrain changes of `bry_replay`, not repeated since: 96.2% at seed 11 (a miss), 98.2% at seed 12, 99.0% at seed 13, 0 lost, duplicated or reordered | `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100 DEPTH=128`, seeds 12 and 13 |
+| `replay_storm` at a reorder depth of 128, replay depth 256 | at least 97% | measured before the resend-run and retrain changes of `bry_replay`, not repeated since: 92.4% to 99.0% at seeds 14 to 20, below 97% at seeds 15 to 19 (a miss), 0 lost, duplicated or reordered | `dv/sweep.sh` with `replay_storm` seeds 14 to 20 on the `REORDER_DEPTH=128` simulator |
+| `replay_storm` with 4-beat reads | stated limit, no target | 94.2% (109.63 against 116.36 B/cycle) at seed 11; 85.6% to 92.5% at seeds 12 to 20 in the seed sweep, before the resend-run and retrain changes | `make test TEST=replay_storm_4beat SEED=11 FLIT_ERR=1000 BYTE_ERR=100`, `dv/sweep.sh` for seeds 12 to 20 |
+| Seed sweep, default depths | every run passes | measured before the resend-run and retrain changes of `bry_replay`, not repeated since: 212 of 212 runs pass with the resend check on: `rand_traffic` seeds 3 to 40 at three error rates, `mix_bidir` 2 to 10, `replay_storm` 14 to 30 (97.6% to 101.0%), `replay_storm_4beat` 12 to 20, and nine loss and retrain tests at seeds 2 to 8 | `dv/sweep.sh` |
 | In-order release delay of one lost flit | at most 192 + 24 = 216 cycles | 210 cycles at the R port (208 on the wire) | `make test TEST=lost_flit SEED=1` |
 | Two losses 20 and 60 flits apart | nothing lost, duplicated or reordered | pass, release held 414 cycles, longest R gap 211 cycles | `make test TEST=double_loss SEED=1`, `SEED=2` |
 | Corrupted resend, recovery | at most 216 + `NAK_HOLDOFF` + 2 = 474 cycles | 466 cycles | `make test TEST=resend_corrupt SEED=1` |
@@ -120,8 +120,8 @@ row says otherwise, the replay and reorder depths are the default 256.
 | Release delay with a range NAK across the sequence wrap, and with losses from A to B | at most 216 cycles | 214 cycles; 208 to 210 cycles | `make test TEST=range_nak_wrap SEED=1`, `TEST=loss_ab` |
 | Flits dropped ahead of a 128-deep reorder buffer, catch-up | range NAK within 216 cycles of the fill, lost flit within 474 cycles | 191 cycles, 466 cycles; 130 flits resent for 129 NAK'd, no resend repeated without a NAK that came after it | `make test TEST=drop_catch_up SEED=1 REORDER_DEPTH=128` |
 | A resend lost again inside a range resend | recovery within 216 + `NAK_HOLDOFF` + 2 = 474 cycles | 364 cycles from the lost resend to the flit's first R beat at the far port | `make test TEST=resend_lost_in_run SEED=1` |
-| Regression | every test passes | 65 of 65 runs pass (3 unit testbenches, 62 top-level runs) | `make test` |
-| RTL line and branch coverage | at least 90% each | 99.7% of lines (1,526 of 1,530), 97.8% of branches (1,375 of 1,406) | `make test`, then `make coverage` |
+| Regression | every test passes | 68 of 68 runs pass (3 unit testbenches, 65 top-level runs) | `make test` |
+| RTL line and branch coverage | at least 90% each | 99.8% of lines (1,545 of 1,548), 97.8% of branches (1,390 of 1,421), from 67 of the 68 runs, before `train_fail` was added | `make test`, then `make coverage` |
 | Cover points | every point hit | 106 of 107 hit, 1 excluded with its reason in `dv/coverage.vlt` (`c_b_full`, unreachable) | `make coverage` |
 | Mutants | every row killed or waived, at most two waived | 30 rows: the 28 rows of `dv/mutants/ci.list` killed, M21 and M25 waived | `make mutants` |
 | Waived mutants | proved equivalent by eqy or mcy | M21: 93 of 93 partitions proved (k-induction, depth 2 or 6), 344 s. M25: 133 of 133 proved at depth 2, 472 s. The control rows, which change a valid flag's reset value, are found not equivalent with a trace | `make formal PROOF=m21_eq`, `PROOF=m25_eq`, `PROOF=m21_control`, `PROOF=m25_control` |
