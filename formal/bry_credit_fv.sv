@@ -121,6 +121,7 @@ module bry_credit_fv #(
         .pop   (pop[side]),
         .held  (held[side]),
         .pushed(pushed[side]),
+        .popped(),
         .credit(credit[side])
     );
 

@@ -2,7 +2,8 @@
 
 module bry_frame_fv #(
     parameter int unsigned Depth = 4,
-    parameter int unsigned RespWeight = 2
+    parameter int unsigned RespWeight = 2,
+    parameter int unsigned UnpackLatency = 5
 ) (
     input logic                                                                 clk,
     input logic                                                                 rst_n,
@@ -71,8 +72,8 @@ module bry_frame_fv #(
   assign link.nak_holdoff = 12'd4;
   assign link.replay_timeout = 16'd16;
 
-  // Stage any message in any cycle, with the top bit of every data and strobe slot set. Headers
-  // and PAD slots leave that bit clear, so it marks the body slots of the stream.
+  // Stage any message in any cycle. Every data and strobe slot carries marks in its top bits,
+  // which headers and PAD slots leave clear, so the stream shows its own message boundaries.
   assign aw_stage.valid = aw_valid;
   assign aw_stage.ax = aw;
   assign ar_stage.valid = ar_valid;
@@ -85,16 +86,14 @@ module bry_frame_fv #(
   assign b_stage.valid = b_valid;
   assign b_stage.b = b;
 
-  always_comb begin
-    w_stage.data = w_data;
-    w_stage.strb = w_strb;
-    r_stage.data = r_data;
-    for (int m = 0; m < BeatSlots; m++) begin
-      w_stage.data[m*SlotW+Body] = 1'b1;
-      r_stage.data[m*SlotW+Body] = 1'b1;
-    end
-    w_stage.strb[Body] = 1'b1;
-  end
+  bry_fv_mark u_mark (
+      .r_in    (r_data),
+      .w_in    (w_data),
+      .strb_in (w_strb),
+      .r_out   (r_stage.data),
+      .w_out   (w_stage.data),
+      .strb_out(w_stage.strb)
+  );
 
   bry_pack #(
       .RBufBeats (Depth),
@@ -234,9 +233,12 @@ module bry_frame_fv #(
   assert property (@(posedge clk) !rst_n || !u_unpack.u_parse.c_valid ||
       (u_unpack.u_parse.c_hdr == ~body));
 
-  // Count what the unpacker pushes against what the packer sent
+  // Count what the unpacker pushes against what the packer sent, and against the entries that
+  // the marks of each released flit show, UnpackLatency cycles after its release
   logic [Channels-1:0][1:0] push;
   logic [Channels-1:0][CreditW-1:0] pushed_q;
+  logic [Channels-1:0][1:0] flit_count;
+  logic [UnpackLatency-1:0][Channels-1:0][1:0] expect_q;
 
   assign push[ChR]  = u_unpack.r_push;
   assign push[ChW]  = u_unpack.w_push;
@@ -244,19 +246,29 @@ module bry_frame_fv #(
   assign push[ChAr] = u_unpack.ar_push;
   assign push[ChB]  = u_unpack.b_push;
 
+  bry_fv_count u_count (
+      .slots(released.slots),
+      .count(flit_count)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pushed_q <= '0;
+      expect_q <= '0;
     end else begin
       for (int ch = 0; ch < Channels; ch++) begin
         pushed_q[ch] <= pushed_q[ch] + CreditW'(push[ch][0]) + CreditW'(push[ch][1]);
       end
+      expect_q <= {expect_q[UnpackLatency-2:0], released.valid ? flit_count : '0};
     end
   end
 
   for (genvar ch = 0; ch < Channels; ch++) begin : g_ch
     a_push_sent :
     assert property (@(posedge clk) !rst_n || pushed_q[ch] <= u_pack.consumed[ch]);
+    a_push_count :
+    assert property (@(posedge clk) !rst_n ||
+        (2'(push[ch][0]) + 2'(push[ch][1])) == expect_q[UnpackLatency-1][ch]);
     c_push :
     cover property (@(posedge clk) rst_n && push[ch] != '0);
   end

@@ -7,6 +7,7 @@ module bry_fv_rxbuf (
     input  logic             [bry_pkg::Channels-1:0]                       pop,
     output logic             [bry_pkg::Channels-1:0][bry_pkg::CreditW-1:0] held,
     output logic             [bry_pkg::Channels-1:0][bry_pkg::CreditW-1:0] pushed,
+    output logic             [bry_pkg::Channels-1:0]                       popped,
            bry_credit_if.src                                               credit
 );
 
@@ -37,5 +38,6 @@ module bry_fv_rxbuf (
   end
 
   assign credit.freed = freed_q;
+  assign popped = pop_ok;
 
 endmodule

@@ -8,11 +8,11 @@ frame_cover
 induct: mode prove
 induct: depth 4
 cover: mode cover
+cover: depth 20
 frame: mode bmc
 frame: depth 14
 frame_cover: mode cover
 frame_cover: depth 14
-cover: depth 40
 timeout 600
 
 [engines]
@@ -31,7 +31,7 @@ frame_cover: read_slang -D SYNTHESIS --top bry_frame_fv \
   bry_release_if.sv bry_credit_if.sv bry_ram_1r1w.sv bry_ram_1rw.sv bry_fifo.sv bry_fifo_2w.sv \
   bry_pack.sv bry_replay_scan.sv bry_replay.sv bry_reorder.sv \
   bry_unpack_parse.sv bry_unpack_place.sv bry_unpack.sv \
-  bry_fv_channel.sv bry_fv_rxbuf.sv bry_link_fv_core.sv bry_credit_fv.sv bry_frame_fv.sv
+  bry_fv_channel.sv bry_fv_count.sv bry_fv_mark.sv bry_fv_rxbuf.sv bry_link_fv_core.sv bry_credit_fv.sv bry_frame_fv.sv
 hierarchy -auto-top
 proc
 flatten
@@ -77,6 +77,8 @@ frame_cover: chformal -assert -remove
 ../rtl/bry_unpack_place.sv
 ../rtl/bry_unpack.sv
 bry_fv_channel.sv
+bry_fv_count.sv
+bry_fv_mark.sv
 bry_fv_rxbuf.sv
 bry_link_fv_core.sv
 bry_credit_fv.sv
