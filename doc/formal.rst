@@ -7,10 +7,9 @@ in-order delivery of sequenced flits, credit bounds and a response bound on a
 clean channel. The unit harnesses wrap ``bry_axi_sub`` and ``bry_axi_mgr``
 alone in a free environment. The sequencing harness joins two
 ``bry_replay`` and ``bry_reorder`` pairs through a channel that loses and
-spoils flits. The link harness joins two instances of the link layer
-(``bry_axi_sub``, ``bry_axi_mgr``, ``bry_pack``, ``bry_replay``,
-``bry_reorder`` and ``bry_unpack``, without ``bry_protect`` and ``bry_lsm``)
-through the same channel.
+spoils flits. The credit and response harnesses join two sides of
+``bry_pack``, ``bry_replay`` and ``bry_reorder`` through the same channel, and
+a framing harness connects ``bry_pack`` to ``bry_unpack``.
 
 Running the proofs
 ------------------
@@ -20,7 +19,6 @@ Command                                                                What it d
 =====================================================================  ========================================
 ``make formal``                                                        Every proof
 ``make formal PROOF=seq_order``                                        One proof
-``make formal PROOF="axi_sub_handshake axi_mgr_handshake seq_order"``  The three proofs that pass
 ``bash formal/run.sh NAME DIR``                                        The same without make, work files in DIR
 =====================================================================  ========================================
 
@@ -51,6 +49,9 @@ The run times below were measured with ``make formal`` on an 8-core machine
 shared with other builds, at one-minute load averages between 9 and 14.
 ``seq_order`` ran one task at a time (``FORMAL_JOBS=1``) and the unit proofs
 three at a time. The cover tasks of the unit proofs took 32 s and 39 s.
+``credit_bound`` and ``resp_bound`` ran two tasks at a time
+(``FORMAL_JOBS=2``) at load averages between 3.5 and 10, and their cover tasks
+took 142 s, 150 s and 173 s. Their largest process held 0.94 GB.
 
 =====================  =======================================================  ============================  ========  ======
 Proof                  Shows                                                    Engine and depth              Run time  Result
@@ -77,12 +78,17 @@ Proof                  Shows                                                    
                                                                                 reorder depth 4
                                                                                 ``bmc_drop``: abc bmc3,       501 s     pass
                                                                                 depth 31, reorder depth 2
-``credit_bound``       For every channel the sender's credits in use never      ``check``: abc bmc3,          none      no result
-                       exceed the far pool, and the far receive buffer never    depth 40
-                       holds more than the sender counts in use.
-``resp_bound``         On a clean channel, while any response waits between     ``check``: abc bmc3,          none      not run
-                       the far ``m_axi`` and the near ``s_axi``, one reaches    depth 60
-                       ``s_axi`` at least every 48 cycles.
+``credit_bound``       For every channel and direction the sender's credits     ``induct``: smtbmc            63 s      pass
+                       in use never exceed the far pool, and the far buffer     bitwuzla, k-induction depth
+                       never holds more than the sender counts in use,          4, unbounded
+                       provided no buffer receives more than was sent.
+                       ``bry_unpack`` finds exactly the messages that           ``frame``: abc bmc3,          325 s     pass
+                       ``bry_pack`` built and pushes no more than was sent.     depth 14
+``resp_bound``         On a clean channel, while any response waits between     ``bmc``: abc bmc3, depth 44   369 s     pass
+                       the far staging and the near ``bry_axi_sub``, one
+                       leaves the near buffer at least every 33 cycles.
+                       A lagging returned credit count moves at least every     ``return``: abc bmc3,         94 s      pass
+                       13 cycles.                                               depth 44
 =====================  =======================================================  ============================  ========  ======
 
 Every proof also has cover tasks that must reach each antecedent of its
@@ -253,50 +259,242 @@ The other engines were slower on ``bmc``: smtbmc with bitwuzla took 801 s,
 and smtbmc with yices was stopped at step 22 after 8 minutes, so the bounded
 tasks stay on abc bmc3.
 
-Link harness
+Credit proof
 ------------
 
-``bry_link_fv`` holds two ``bry_link_fv_side`` instances at sequence width 4,
-replay and reorder depth 4, R and W buffers of 4 beats, AW, AR and B queues of
-4 entries and ``MaxOutstanding`` 2, joined by two ``bry_fv_channel``
-instances. ``bry_pack`` and ``bry_unpack`` build and parse messages whose
-layout fixes the slot width at 128 bits, and the AXI data is 1,024 bits, so
-this harness runs the units at the product's widths. The ``bry_link_if`` of
-each side comes from the harness: ``clear`` low, ``open`` high, the handshake
-state FRESH for one cycle, SYNC for two and then RUN, ``data_ok`` high in RUN.
-The timers are registers loaded in reset with ``NAK_HOLDOFF`` 4,
-``REPLAY_TIMEOUT`` 16 and ``RESP_WEIGHT`` 2.
+``credit_bound`` proves the credit property in two parts, which together with
+``seq_order`` cover the whole loop. A single model of two linked sides with
+``bry_unpack`` does not finish, for the reasons given in `Why the link proofs
+are split`_.
 
-Each ``s_axi`` is driven by a free manager that issues legal INCR bursts of one
-or two beats with two IDs, and each ``m_axi`` by ``bry_fv_axi_mem``, an
-in-order subordinate with free READY and VALID timing. Data on both ports is
-cut to 2 bits, and addresses to 8 bits.
+Credit transport
+~~~~~~~~~~~~~~~~
 
-The credit properties read ``in_use`` of the sender's ``bry_pack`` and the
-buffer counts of the far ``bry_unpack``. The response bound counts B and R
-transfers that leave the far ``m_axi`` and reach the near ``s_axi``, and
-asserts that while any is pending one reaches ``s_axi`` at least every 48
-cycles, with READY held high by the near manager and no loss on the channel.
+``bry_credit_fv`` holds two ``bry_link_fv_core`` sides (``bry_pack``,
+``bry_replay`` and ``bry_reorder``) at sequence width 4 and replay and reorder
+depth 4, with R and W pools of 4 beats and AW, AR and B pools of 4 entries. Two
+``bry_fv_channel`` instances join them, and each can lose or spoil any flit in
+either direction. The link control is held in RUN with ``NAK_HOLDOFF`` 4,
+``REPLAY_TIMEOUT`` 16 and ``RESP_WEIGHT`` 2, as in the sequencing harness.
 
-Neither proof has run to a result. With the preparation script now in
-``credit_bound.sby`` (``hierarchy``, ``proc``, ``flatten``, ``memory_map``,
-``opt -fast``), Yosys takes about four minutes to read and map the two
-instances, and the ``check`` pass of the preparation that sby adds before the
-engine then ran for ten minutes without finishing, so the bounded engine never
-started. A version of the script that began with ``prep`` sat in its own
-``check`` pass for six minutes before it was stopped. A second attempt
-mapped every cell to single bits and kept only the input cone of the
-assertions and assumptions: the cone still held about 1.3 million cells and
-300,000 flop bits. Which paths pull the 1,024-bit beats into the cone has not
-been analysed. ``resp_bound`` uses the same harness and
-preparation and was not started. The depths in the table are starting values,
-and the response bound of 48 cycles has not been checked against the harness
-round trip. Both proofs therefore fail in ``run.sh``.
+Both packers may find any message staged in any cycle, and every receive buffer
+may be drained in any cycle. ``bry_fv_rxbuf`` stands in for the buffers of
+``bry_unpack``. It counts pushes and pops per channel and reports the count of
+pops as the freed count, which is the rule of ``bry_unpack``. Its pushes are
+free, except that a buffer never receives more entries than the far packer has
+sent (``m_push_sent``). That assumption is the framing property, which the
+second part proves on the real units. The payload is zero, because nothing on
+this path reads it.
 
-A smaller model would need ``bry_pack`` and ``bry_unpack`` to take a narrow
-beat and slot width, which their message formats do not allow today, or a
-harness that drives the packer's staging and the unpacker's outputs directly
-in place of ``bry_axi_sub`` and ``bry_axi_mgr``.
+For both directions and all five channels, ``a_in_use_bound`` asserts that the
+sender's credits in use never exceed the pool, and ``a_held_bound`` that the far
+buffer never holds more than the sender counts in use. The ``induct`` task
+proves them by k-induction over 4 cycles (smtbmc with bitwuzla), so the proof
+is unbounded. The induction closes with four helper invariants, which are
+asserted, not assumed:
+
+=================  ==============================================================
+Assertion          States
+=================  ==============================================================
+``a_inv_held``     The far buffer holds the entries pushed and not freed.
+``a_inv_order``    Sent minus pushed, pushed minus freed and freed minus returned
+                   add up to at most the pool, so the four counts lie in that
+                   order.
+``a_inv_channel``  A credit count in the channel register lies between the
+                   returned and the freed count of its channel.
+``a_inv_peer``     So does the count in the header register of ``bry_reorder``.
+=================  ==============================================================
+
+Message framing
+~~~~~~~~~~~~~~~
+
+``bry_frame_fv`` feeds one ``bry_unpack`` from one ``bry_pack`` through a
+queue of two flits that releases a flit in any cycle, in order and at most one
+a cycle, which is how ``bry_reorder`` releases the flits that ``seq_order``
+proves it delivers. The packer gets back, in order, any credit count up to the
+freed count. Staging and draining are free, and so is the data, except for the
+marks that ``bry_fv_mark`` puts into the top bits of every data and strobe slot:
+a body bit, an R bit, the slot's place in its beat and a strobe bit. Headers and
+PAD slots leave those bits clear.
+
+=================  ==============================================================
+Assertion          States
+=================  ==============================================================
+``a_frame``        The parser marks as headers exactly the slots without the body
+                   bit.
+``a_push_sent``    For every channel, ``bry_unpack`` has pushed no more entries
+                   than ``bry_pack`` has sent.
+``a_push_count``   Five cycles after a flit is released, ``bry_unpack`` pushes
+                   exactly the entries that the marks of the flit show
+                   (``bry_fv_count``): the beats whose last data slot it holds,
+                   and its AW, AR and B headers.
+``a_row1_taken``   The queue takes row 1 of a flit in the cycle after row 0.
+=================  ==============================================================
+
+In simulation, ``a_held_bound`` of ``bry_link_credit_sva`` checks the
+consequence of framing in every top-level test.
+
+The ``frame`` task proves these assertions with abc bmc3 to depth 14. By then
+three flits have reached the parser, a message has run into the next flit
+(``c_carry``, step 11) and every channel has been pushed (step 11). The solver time triples
+with every step from step 11, so a deeper bound does not fit in ten minutes.
+
+What the credit proof cuts, and why the property still holds for the real
+units:
+
+- ``bry_protect`` and ``bry_lsm`` are left out. The channel presents a spoiled
+  flit with both rows invalid and a free header, which is how ``bry_protect``
+  presents a flit that fails its CRC or FEC check. A corrupted flit that passes
+  the CRC is outside every proof.
+- ``bry_axi_sub`` and ``bry_axi_mgr`` are replaced by free staging and free
+  draining. Anything they can stage or take is among those choices, and the
+  packer checks credit for every message whatever is staged.
+- In the transport part, ``bry_fv_rxbuf`` counts like ``bry_unpack`` and pushes
+  no more than the framing part allows. That part is bounded, so the whole
+  credit property is unbounded only under the framing assumption, which holds
+  to depth 14 on the real units.
+- The transport part carries a zero payload. Neither ``bry_replay`` nor
+  ``bry_reorder`` reads slot content, and ``seq_order`` proves that they
+  deliver every slot unchanged.
+- The framing part connects the two units without ``bry_replay`` and
+  ``bry_reorder``. ``seq_order`` proves that they deliver the packer's flits
+  exactly once and in order, and the queue covers any release timing they
+  have, up to two flits behind.
+
+=================  ===============================================  ======
+Task               Cover                                            Step
+=================  ===============================================  ======
+``cover``          an empty R or W pool (``c_pool_empty``)          3
+``cover``          an empty AW, AR or B pool                        6
+``cover``          a credit returned to an empty pool               9 to 17
+                   (``c_credit_back``), every channel
+``frame_cover``    two flits released in consecutive cycles         8
+                   (``c_back_to_back``)
+``frame_cover``    a message carried into the next flit             11
+                   (``c_carry``)
+``frame_cover``    a push into every buffer (``c_push``)            11
+=================  ===============================================  ======
+
+Response bound proof
+--------------------
+
+``bry_resp_fv`` uses the same two sides on a clean channel in both directions.
+The far side stages the responses of a free far memory as ``bry_axi_mgr``
+does, R beats in ``bry_axi_mgr_rstage`` and B responses in a ``bry_fifo``, both
+4 deep. Requests (AW, AR and W) are staged freely beside them and compete for
+the far packer. The near side sends only NULL flits, which carry its acks and
+credits. Its own requests would travel in the other direction, where they
+change no header that the far side receives.
+
+Each near buffer is a ``bry_fv_rxbuf`` that every released flit fills five
+cycles after its release, with the entries that its marks show. That is
+the latency and the count that ``a_push_count`` proves on ``bry_unpack``. An
+entry can leave in the cycle after its push, because ``bry_fifo`` writes it
+straight into its prefetch stage while that has room. The
+near buffers give up an R beat and a B response in every cycle, as
+``bry_axi_sub`` does while the near manager holds READY high. Requests leave
+their buffers freely.
+
+A response is pending from the cycle the far staging takes it until it leaves
+the near buffer. ``a_resp_bound`` asserts that while any response is pending,
+one leaves the near buffer at least every N = 33 cycles. ``bry_axi_sub``
+presents it on ``s_axi`` from its output register in the next cycle, so one
+reaches the port at least every 34 cycles.
+
+N is the round trip of the harness in the worst case, in which the far packer
+has used all 4 R credits and the next R message waits for them:
+
+=====================================================  ======
+Step                                                   Cycles
+=====================================================  ======
+last beat leaves the near buffer, freed count updated  1
+wait for a row 0 header with the R count               up to 9
+channel, header and returned count registers           3
+end of a W message in progress (37 slots)              up to 4
+issue of row 0 until ``bry_replay`` takes it           up to 3
+row 0 sent until the near ``bry_reorder`` releases it  3
+beat ending in the next flit                           up to 2
+release until the beat leaves the near buffer          6
+closed send window until the ack returns (estimate)    up to 2
+**Total**                                              **33**
+=====================================================  ======
+
+The R count waits because each header carries the count of one channel, in
+turn, one flit each. The R header of the next message follows in the last row
+of a W message that started while R had no credit.
+
+The rows come from the RTL and from cover traces, except the last, which is
+an allowance for the ack path. The proof checks the total. ``a_credit_return``
+also checks the first three rows on their own: while the far packer's returned
+count of a channel lags the near freed count, it moves at least every 13
+cycles. That check, in the ``return`` task, can fail within a few credit returns, so
+the depth covers many of them, while a wait longer than N could first show
+near step 44.
+
+The ``bmc`` task proves the bound with abc bmc3 to depth 44. The far packer
+runs out of R credit by step 4 (``c_credit_wait`` shows a wait while it has
+none, at step 7) and the first response leaves the near buffer at step 15, so
+the depth covers one wait for returned credit. An earlier run of the harness
+with N = 24 found no longer wait either, to depth 38. The solver takes about
+2 s to reach step 36 and then 20 to 70 s a step, 294 s to step 43 at a load
+average near 9, which sets the depth.
+
+================  ================================================  ======
+Task              Cover                                             Step
+================  ================================================  ======
+``cover``         a wait while the far packer has no R credit       7
+                  (``c_credit_wait``)
+``cover``         an R beat leaves with more responses behind it    15
+                  (``c_resp_delivered``)
+``cover``         a wait of 16 cycles (``c_resp_late``)             19
+================  ================================================  ======
+
+Why the link proofs are split
+-----------------------------
+
+The earlier harness held two whole sides (``bry_axi_sub``, ``bry_axi_mgr``,
+``bry_pack``, ``bry_replay``, ``bry_reorder`` and ``bry_unpack``) at the
+product's widths, because the message layout fixes a slot at 128 bits and a
+beat at 8 slots. Yosys read and mapped it in about 2.5 minutes with 2.2 GB. Its
+credit assertions then reached 429,382 flop bits in multi-bit cells, mostly the
+W staging of ``bry_axi_sub`` (64 beats of 1,152 bits a side, 154,692 bits for
+both), the R staging of ``bry_axi_mgr`` (134,558), the R and W buffers of
+``bry_unpack`` (43,824), the replay and reorder rows (31,776) and the parser's
+pipeline (12,376).
+
+The beats reach the credit counts because the parser sizes a message as if one
+started at every slot, from the tag, beat count and full flags in bits 21:0.
+Any slot can be a header as far as the netlist shows, so the low bits of every
+128-bit piece of every staged beat feed the credit counts through the packer's
+slot select, the replay and reorder rows and the parser. The staging and buffer
+RAMs start with free contents, so cutting the port data to 2 bits did not make
+those bits constant, and cells such as ``$shiftx`` and memory words kept all
+1,024 bits until ``techmap`` split them. After ``techmap`` and ``opt_clean`` 11
+bits of every slot stay in the cone.
+
+==========================================  =========  =======================================
+Model                                       Flop bits  Result in 600 s
+==========================================  =========  =======================================
+two sides with ``bry_unpack``, both ways    8,758      abc bmc3 to step 16, smtbmc yices
+                                                       covers of the first credit return at
+                                                       steps 17 to 23
+two sides with ``bry_unpack``, one way      4,414      abc bmc3 to step 16, smtbmc yices to
+                                                       step 14, abc pdr no result
+``bry_pack`` straight into ``bry_unpack``              abc bmc3 to steps 12 to 14 in 40 to
+                                                       120 s, tripling with every step
+==========================================  =========  =======================================
+
+In the first two models each side held ``bry_pack``, ``bry_replay``,
+``bry_reorder`` and ``bry_unpack`` with free staging and draining, and the
+first carried data both ways.
+
+The last model has no link at all, and restricting it to R and B traffic,
+cutting the credit returns or checking only the pushes against the sent counts
+scaled the same way. Framing from the packer to the unpacker is therefore what
+the solver cannot carry far, so the proofs above bound it on its own and keep
+the link models free of slot content. The preparation scripts run ``techmap``
+and ``opt_clean`` before ``opt -fast``, which keeps the framing model's
+preparation near 70 s.
 
 Concurrent checkers
 -------------------
@@ -433,7 +631,12 @@ Not proved
 ----------
 
 - Nothing crosses ``bry_protect`` or ``bry_lsm``. Training, retraining, link
-  failure and the clear are outside the sequencing and link harnesses.
+  failure and the clear are outside the sequencing, credit and response
+  harnesses.
 - The unit proofs of RLAST and WLAST are bounded.
-- Liveness is not proved, because the response bound proof has not run. The
-  bound is checked only in simulation, by ``bry_link_resp_sva``.
+- Framing from ``bry_pack`` to ``bry_unpack`` is proved to depth 14 only, and
+  the unbounded credit proof assumes it.
+- The response bound is proved to depth 44, on a clean channel, with requests
+  sent from one side only, and up to the near receive buffers, which stand in
+  for ``bry_unpack``. Around replays it is checked only in simulation, by
+  ``bry_link_resp_sva``.
