@@ -132,7 +132,9 @@ row says otherwise, the replay and reorder depths are the default 256.
 | Macros | every array over 4,096 bits | 8 fakeram7_256x256, 206 fakeregfile_128x64, 34 fakeregfile_64x64 | `make synth` |
 | Handshake proofs of `bry_axi_sub`, `bry_axi_mgr` | pass | pass: handshake and ordering properties unbounded (abc pdr, 72 s and 46 s), RLAST bounded at depth 13 (167 s) and WLAST at depth 20 (326 s), three tasks at a time at load averages of 17 to 19 | `make formal PROOF=axi_sub_handshake`, `make formal PROOF=axi_mgr_handshake` |
 | `seq_order` proof | exactly-once, in-order delivery, unbounded or two wraps deep, each proof within ten minutes | pass at load averages of 10 to 14: unbounded by k-induction (smtbmc bitwuzla, induction length 10) at reorder depths 4 (235 s) and 2 (101 s), bounded at depth 31 (abc bmc3, 570 s and 501 s), covers reach a lost flit's release and the drop path. Fail at load averages of 17 to 21: `bmc` timed out at 603 s after 29 of 31 steps, the other five tasks passed (prove 351 s, prove_drop 136 s, bmc_drop 595 s) | `make formal PROOF=seq_order` |
-| Proofs in CI | every proof of `formal/ci.list` passes within its limits | pass in 482 s (load 5 to 14), 658 s and 665 s; one run failed when `seq_order` prove took 603 s against 600 s. CI runs both handshake proofs whole and `seq_order` with its bounded tasks at depth 24 | `make formal PROOF=formal/ci.list` |
+| `credit_bound` proof | no credit above its buffer | pass: credit transport of two `bry_pack`, `bry_replay` and `bry_reorder` sides over the lossy channel unbounded by k-induction (63 s), assuming framing; framing from `bry_pack` to `bry_unpack` bounded at depth 14 (325 s); covers reach an empty pool and a returned credit in every channel (142 s, 150 s), at load averages of 3.5 to 10 | `make formal PROOF=credit_bound` |
+| `resp_bound` proof | while the channel is clean, a pending response reaches its port within a stated bound, at a stated depth | pass: one response leaves the near receive buffer at least every 33 cycles (34 at `s_axi`), bounded at depth 44 (369 s); credit returns within 13 cycles (94 s); covers reached (173 s) | `make formal PROOF=resp_bound` |
+| Proofs in CI | every proof of `formal/ci.list` passes within its limits | before `credit_bound` and `resp_bound` joined the list: pass in 482 s (load 5 to 14), 658 s and 665 s; one run failed when `seq_order` prove took 603 s against 600 s. CI runs both handshake proofs, `credit_bound` and `resp_bound` whole and `seq_order` with its bounded tasks at depth 24 | `make formal PROOF=formal/ci.list` |
 | Response bound in simulation | every top-level test | `bry_link_resp_sva` in every direction: longest wait for a response 172 cycles against N = 2 x (31 + C) = 410 (`rand_traffic` seed 5 with errors), 624 against 1,436 in `reset_quiet`, 55 of 55 runs pass | `make test` |
 | Gate-level bring-up and reads | pass | pass: both instances reach `LINK_UP` after about 1,080 cycles, 64 of 64 R beats match | `make synth`, then `make gls` |
 | Gate-level control outputs after reset, from X | every control output known | pass: 36 control outputs of each instance known in the 8 cycles after reset (the READY and VALID outputs, the AXI response and request control fields, `apb_pready`, `apb_pslverr`, `phy_train_req`, `phy_tx_valid`, `phy_tx_sos`) | `make gls` |
@@ -172,7 +174,7 @@ a feature not yet complete.
 |---|---|
 | `seq_order` bounded tasks | At depth 31 the bounded tasks took 570 s and 501 s against their 600 s limit at load averages of 10 to 13, and at 17 to 21 `bmc` timed out at 603 s, so `make formal PROOF=seq_order` fails on a loaded machine. CI runs both at depth 24 (79 s to 316 s), where the drop-delivery cover is reached at step 23, beside the unbounded tasks. |
 | `seq_order` prove in CI | The unbounded task needs about 230 s of CPU time against its 600 s wall-clock limit. In the CI proof step on a machine shared with other builds it took 234 s to 556 s in three runs and timed out at 603 s in a fourth, so CI on a loaded machine can fail the proof step. |
-| `credit_bound`, `resp_bound` proofs | Fail. The link harness has to run `bry_pack` and `bry_unpack` at full width, because their message layout fixes the slot at 128 bits, and sby's model preparation does not finish. The bound checkers `bry_link_credit_sva` and `bry_link_order_sva` check credits against far occupancy and delivery order in every top-level test, and `bry_link_resp_sva` checks the response bound, switched off around replays, clears and retraining. `make formal` is not part of CI. |
+| `credit_bound`, `resp_bound` proofs | Both pass on narrow harnesses, with limits. The unbounded credit proof assumes framing from `bry_pack` to `bry_unpack`, which is proved to depth 14 only (about three flits); the receive buffers of the credit and response harnesses are counters that stand in for `bry_unpack`. The response bound is proved to depth 44, on a clean channel, with requests from one side and one ID bit; a planted fault that skips B in the credit rotation was not caught by the bound assertion within 41 steps (the credit-return assertion caught it). The full-width two-instance harness did not finish model preparation and was removed. Beyond these limits the bound checkers `bry_link_credit_sva` and `bry_link_resp_sva` check every top-level test. |
 | Mutants M21, M25 | Waived as equivalent and proved so by eqy, but the proofs are not part of CI and the mutant runner does not check that a cited proof passes. The registers around each changed line are left unmatched, so eqy proves that the mutant refines the unit from an undefined start of those registers, which is eqy's own rule and slightly weaker than the same power-up state for both. |
 | Layout | `bry_lsm` and `bry_unpack_bq` pass. `bry_axi_mgr` did not finish in two attempts: the first was killed for memory beside other builds, and the second, alone on the machine, passed global route with positive slack but left 6,800 routing violations 40% into the second detailed-routing pass, at 16.5 GB, when it was stopped for time. Its 4,832 flat port pins, spaced one track apart, are the likely source of the violations, because global routing used at most a quarter of any layer, but this was not traced. `bry_reorder` failed in clock tree synthesis at a 2 um macro halo and has not been run at the present 6 um. `bry_protect_tx` was stopped in its first detailed-routing pass for time. `bry_axi_sub`, `bry_pack`, `bry_replay`, `bry_protect_rx` and the other five parts of `bry_unpack` have not been laid out. A unit of 30,000 to 45,000 cells needs about two hours and 11 to 17 GB in detailed routing here, so the remaining units take a machine each for a day. |
 | Synthesis limits | The netlist is not buffered before placement, so it has 421 slew and 95 capacitance violations, and hold at the fast corner is negative (-30 ps) on paths from input ports into macro write pins, which is left to layout. In the `bry_axi_mgr` layout the flow inserted 1,555 hold buffers and estimated +30.7 ps of hold slack after global route, but that run did not finish. `make synth` took about 53 minutes beside other builds. |
