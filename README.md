@@ -112,6 +112,7 @@ row says otherwise, the replay and reorder depths are the default 256.
 | `replay_storm` at a reorder depth of 128, replay depth 256 | at least 97% | measured before the resend-run and retrain changes of `bry_replay`, not repeated since: 92.4% to 99.0% at seeds 14 to 20, below 97% at seeds 15 to 19 (a miss), 0 lost, duplicated or reordered | `dv/sweep.sh` with `replay_storm` seeds 14 to 20 on the `REORDER_DEPTH=128` simulator |
 | `replay_storm` with 4-beat reads | stated limit, no target | 94.2% (109.63 against 116.36 B/cycle) at seed 11; 85.6% to 92.5% at seeds 12 to 20 in the seed sweep, before the resend-run and retrain changes | `make test TEST=replay_storm_4beat SEED=11 FLIT_ERR=1000 BYTE_ERR=100`, `dv/sweep.sh` for seeds 12 to 20 |
 | Seed sweep, default depths | every run passes | measured before the resend-run and retrain changes of `bry_replay`, not repeated since: 212 of 212 runs pass with the resend check on: `rand_traffic` seeds 3 to 40 at three error rates, `mix_bidir` 2 to 10, `replay_storm` 14 to 30 (97.6% to 101.0%), `replay_storm_4beat` 12 to 20, and nine loss and retrain tests at seeds 2 to 8 | `dv/sweep.sh` |
+| Seed sweep on the present RTL | every run passes | 85 of 85 runs pass with each test's own checks: `retrain_during_replay` (resend-run check on), `retrain`, `one_side_retrain`, `link_fail_partial`, `full_resend_held`, `full_resend_overtake`, `resend_lost_in_run`, `train_fail`, `lost_flit` and `resend_corrupt` at seeds 2 to 8, `replay_storm` 14 to 20 (98.7% to 101.0%), `rand_traffic` 3 to 10 with errors | `dv/sweep.sh` |
 | In-order release delay of one lost flit | at most 192 + 24 = 216 cycles | 210 cycles at the R port (208 on the wire) | `make test TEST=lost_flit SEED=1` |
 | Two losses 20 and 60 flits apart | nothing lost, duplicated or reordered | pass, release held 414 cycles, longest R gap 211 cycles | `make test TEST=double_loss SEED=1`, `SEED=2` |
 | Corrupted resend, recovery | at most 216 + `NAK_HOLDOFF` + 2 = 474 cycles | 466 cycles | `make test TEST=resend_corrupt SEED=1` |
