@@ -108,8 +108,8 @@ row says otherwise, the replay and reorder depths are the default 256.
 | R plus W data, 50/50 mix, each direction | at least 96 B/cycle | 114.59 B/cycle each way | `make test TEST=mix_bidir SEED=1` |
 | `replay_storm`, share of the error-free figure | at least 97%, 0 lost, duplicated or reordered | 99.8% (116.18 B/cycle), 0, 0, 0 | `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100` |
 | `replay_storm`, further seeds | at least 97% | 99.9% at seed 12, 99.9% at seed 13, 0 lost, duplicated or reordered | `make test TEST=replay_storm SEED=12 FLIT_ERR=1000 BYTE_ERR=100`, `SEED=13` |
-| `replay_storm` at depths of 128 | at least 97% | measured before the resend-run and retrain changes of `bry_replay`, not repeated since: 96.2% at seed 11 (a miss), 98.2% at seed 12, 99.0% at seed 13, 0 lost, duplicated or reordered | `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100 DEPTH=128`, seeds 12 and 13 |
-| `replay_storm` at a reorder depth of 128, replay depth 256 | at least 97% | measured before the resend-run and retrain changes of `bry_replay`, not repeated since: 92.4% to 99.0% at seeds 14 to 20, below 97% at seeds 15 to 19 (a miss), 0 lost, duplicated or reordered | `dv/sweep.sh` with `replay_storm` seeds 14 to 20 on the `REORDER_DEPTH=128` simulator |
+| `replay_storm` at depths of 128 | at least 97% | 112.86 B/cycle at seed 11, 96.99%, just below 97% (a miss; the test prints 97.0%), 98.3% at seed 12, 99.0% at seed 13, 0 lost, duplicated or reordered; 96.2%, 98.2% and 99.0% before the resend-run and retrain changes of `bry_replay` | `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100 DEPTH=128`, seeds 12 and 13 |
+| `replay_storm` at a reorder depth of 128, replay depth 256 | at least 97% | 89.2% to 100.0% at seeds 14 to 20, below 97% at seeds 14, 15 and 20 (a miss), 0 lost, duplicated or reordered; before the resend-run and retrain changes of `bry_replay`, 92.4% to 99.0%, below 97% at five seeds | `dv/sweep.sh` with `replay_storm` seeds 14 to 20 on the `REORDER_DEPTH=128` simulator |
 | `replay_storm` with 4-beat reads | stated limit, no target | 94.2% (109.63 against 116.36 B/cycle) at seed 11; 85.6% to 92.5% at seeds 12 to 20 in the seed sweep, before the resend-run and retrain changes | `make test TEST=replay_storm_4beat SEED=11 FLIT_ERR=1000 BYTE_ERR=100`, `dv/sweep.sh` for seeds 12 to 20 |
 | Seed sweep, default depths | every run passes | measured before the resend-run and retrain changes of `bry_replay`, not repeated since: 212 of 212 runs pass with the resend check on: `rand_traffic` seeds 3 to 40 at three error rates, `mix_bidir` 2 to 10, `replay_storm` 14 to 30 (97.6% to 101.0%), `replay_storm_4beat` 12 to 20, and nine loss and retrain tests at seeds 2 to 8 | `dv/sweep.sh` |
 | Seed sweep on the present RTL | every run passes | 85 of 85 runs pass with each test's own checks: `retrain_during_replay` (resend-run check on), `retrain`, `one_side_retrain`, `link_fail_partial`, `full_resend_held`, `full_resend_overtake`, `resend_lost_in_run`, `train_fail`, `lost_flit` and `resend_corrupt` at seeds 2 to 8, `replay_storm` 14 to 20 (98.7% to 101.0%), `rand_traffic` 3 to 10 with errors | `dv/sweep.sh` |
@@ -181,7 +181,7 @@ a feature not yet complete.
 | Layout | `bry_lsm` and `bry_unpack_bq` pass. `bry_axi_mgr` and `bry_reorder` did not close in two attempts each. `bry_axi_mgr` (best: global route with no overflow, WC setup +1,239.2 ps and hold +27.2 ps estimated, 6,800 routing violations 40% into the second detailed-routing pass at 16.5 GB when stopped for time) most likely suffers from its 4,832 flat port pins spaced one track apart, which was not traced. `bry_reorder` (best: clock tree passed with setup +279.2 ps and hold +10.0 ps, TNS 0; global routing left horizontal congestion beside the row banks after 30 extra iterations and was stopped for time in a second round) needs a wider channel between its banks or a lower utilization. `bry_protect_tx` was stopped in its first detailed-routing pass for time (2,104 violations, one attempt). `bry_axi_sub`, `bry_pack`, `bry_replay`, `bry_protect_rx` and the other five parts of `bry_unpack` have not been laid out. A unit of 30,000 to 60,000 cells needs two to four hours and 11 to 17 GB here, so the remaining units take a machine each for a day. |
 | Synthesis limits | The netlist is not buffered before placement, so it has 421 slew and 95 capacitance violations, and hold at the fast corner is negative (-30 ps) on paths from input ports into macro write pins, which is left to layout. In the `bry_axi_mgr` layout the flow inserted 1,555 hold buffers and estimated +30.7 ps of hold slack after global route, but that run did not finish. `make synth` took about 53 minutes beside other builds. |
 | CI time | `.ci/run` took 39 minutes (2,362 s) on a clean clone with an empty HOME, with a layout run beside it, against the half hour aimed at, and 42 minutes (2,541 s) in the run before. The steps run side by side in one job pool. The mutants (2,334 s, 28 rows four at a time) and the two regression simulators (1,894 s, built beside the mutants and the proofs with two compile jobs each) are the long steps; the regression took 464 s after them. |
-| `replay_storm` at a reorder depth of 128 | With the send window of 256 against a reorder buffer of 128, the receiver drops flits that arrive too far ahead (97 to 364 a run) and asks for them again, and the efficiency falls below 97% at five of seven seeds. Both depths default to 256, where every seed run reaches the target. |
+| `replay_storm` at a reorder depth of 128 | With the send window of 256 against a reorder buffer of 128, the receiver drops flits that arrive too far ahead (97 to 364 a run in the earlier sweep) and asks for them again, and the efficiency falls below 97% at three of seven seeds (89.2% at worst), five before the resend-run changes. Both depths default to 256, where every seed run reaches the target. |
 | Seed dependence of the loss tests | `lost_flit`, `resend_corrupt`, `two_lost`, `range_nak_wrap` and `loss_ab` place their losses by construction, so a seed moves only the link-up time by a few cycles, and seeds 2 to 8 of the sweep gave the same figures. `double_loss` alternates between losses 20 and 60 flits apart. |
 | Repeated resend check | `check_repeats` lets a flit go again for a NAK that reached the sender at least 191 cycles after the flit's last resend (both channel delays and the far turn of 17 cycles). Stale NAKs arrived 189 cycles after the resend, so the margin is one header period, and a longer far turn would let a wasted resend pass unflagged. The check counts second sends only: a first resend of a flit that the far side already holds is not counted. |
 | `replay_storm` measurement noise | The error-free reference is 116.36 B/cycle at every seed, yet the storm figure exceeds 100% at 9 of 17 sweep seeds, so the 20,000-cycle window carries a few points of noise. Seed 21 passes at 97.6%. |
