@@ -1,8 +1,8 @@
 // Remote AXI manager port
 
 module bry_axi_mgr #(
-    parameter int unsigned MaxOutstanding = 64,
-    parameter int unsigned RStageDepth = 64
+    parameter int unsigned MaxOutstanding = bry_pkg::MaxOutstanding,
+    parameter int unsigned RStageDepth = bry_pkg::StageBeats
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
@@ -55,7 +55,7 @@ module bry_axi_mgr #(
 
   import bry_pkg::*;
 
-  // Size R staging at one tile depth, the smallest RAM that the wrapper maps to macros
+  // Staging and list sizes
   localparam int unsigned BStageDepth = 4;
   localparam int unsigned LenDepth = MaxOutstanding + 2;
   localparam int unsigned LenCountW = $clog2(LenDepth + 1);

@@ -1,7 +1,7 @@
 // R staging with a four-entry lookahead
 
 module bry_axi_mgr_rstage #(
-    parameter  int unsigned Depth  = 64,
+    parameter  int unsigned Depth  = bry_pkg::StageBeats,
     localparam int unsigned PtrW   = $clog2(Depth),
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (

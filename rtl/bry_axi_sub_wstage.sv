@@ -14,9 +14,7 @@ module bry_axi_sub_wstage
            bry_wstage_if.src             w_stage
 );
 
-  // Stage 64 beats, the shallowest depth that maps onto register-file macros,
-  // because 8 beats of 1,152 bits would otherwise sit in flops
-  localparam int unsigned Depth = 64;
+  localparam int unsigned Depth = StageBeats;
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned CountW = $clog2(Depth + 1);
   localparam int unsigned BeatW = DataW + StrbW;

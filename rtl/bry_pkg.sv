@@ -51,9 +51,16 @@ package bry_pkg;
   localparam int unsigned WBufBeats = 512;
   localparam int unsigned QueueDepth = 64;
   localparam int unsigned MaxOutstanding = 64;
-  localparam int unsigned StageBeats = 8;
   localparam int unsigned SosPeriodFlits = 64;
   localparam int unsigned QuietCycles = 1024;
+
+  // Send window, min(2 x ReplayDepth, a quarter of the sequence space)
+  localparam int unsigned SendWindow =
+      (2 * ReplayDepth < (1 << (SeqW - 2))) ? 2 * ReplayDepth : (1 << (SeqW - 2));
+
+  // Stage R and W at 64 beats, the shallowest depth that maps onto register-file
+  // macros. Eight beats of 1,152 bits would otherwise sit in flops.
+  localparam int unsigned StageBeats = 64;
 
   // Flit header fields
   typedef enum logic [0:0] {

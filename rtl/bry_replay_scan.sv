@@ -1,7 +1,7 @@
 // Replay resend scan
 
 module bry_replay_scan #(
-    parameter  int unsigned Depth = 256,
+    parameter  int unsigned Depth = bry_pkg::SendWindow,
     localparam int unsigned IdxW  = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic [Depth-1:0] valid,
