@@ -1,7 +1,7 @@
 // AXI subordinate port
 
 module bry_axi_sub #(
-    parameter int unsigned MaxOutstanding = 64
+    parameter int unsigned MaxOutstanding = bry_pkg::MaxOutstanding
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,

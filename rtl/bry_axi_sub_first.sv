@@ -1,7 +1,7 @@
 // Find-first request over a flop vector
 
 module bry_axi_sub_first #(
-    parameter  int unsigned Width  = 64,
+    parameter  int unsigned Width  = bry_pkg::MaxOutstanding,
     localparam int unsigned IndexW = (Width > 1) ? $clog2(Width) : 1
 ) (
     input  logic [ Width-1:0] request,

@@ -3,7 +3,7 @@
 module bry_axi_sub_order
   import bry_pkg::*;
 #(
-    parameter  int unsigned Entries = 64,
+    parameter  int unsigned Entries = MaxOutstanding,
     localparam int unsigned IndexW  = $clog2(Entries)
 ) (
     input  logic               clk,

@@ -3,7 +3,7 @@
 module bry_axi_sub_wtab
   import bry_pkg::*;
 #(
-    parameter int unsigned Entries = 64
+    parameter int unsigned Entries = MaxOutstanding
 ) (
     input  logic                  clk,
     input  logic                  rst_n,

@@ -1,8 +1,8 @@
 // Receive sequencing and in-order release
 
 module bry_reorder #(
-    parameter int unsigned SeqW = 10,
-    parameter int unsigned ReorderDepth = 128,
+    parameter int unsigned SeqW = bry_pkg::SeqW,
+    parameter int unsigned ReorderDepth = bry_pkg::ReorderDepth,
     parameter int unsigned SlotW = bry_pkg::SlotW
 ) (
     input logic                clk,

@@ -1,8 +1,8 @@
 // Sequencing and replay
 
 module bry_replay #(
-    parameter int unsigned SeqW = 10,
-    parameter int unsigned ReplayDepth = 128,
+    parameter int unsigned SeqW = bry_pkg::SeqW,
+    parameter int unsigned ReplayDepth = bry_pkg::ReplayDepth,
     parameter int unsigned SlotW = bry_pkg::SlotW
 ) (
     input logic               clk,

@@ -1,13 +1,13 @@
 // Berehynia-LL top level
 
 module bry_top #(
-    parameter int unsigned SeqW = 10,
-    parameter int unsigned ReplayDepth = 256,
-    parameter int unsigned ReorderDepth = 256,
-    parameter int unsigned RBufBeats = 512,
-    parameter int unsigned WBufBeats = 512,
-    parameter int unsigned QueueDepth = 64,
-    parameter int unsigned MaxOutstanding = 64
+    parameter int unsigned SeqW = bry_pkg::SeqW,
+    parameter int unsigned ReplayDepth = bry_pkg::ReplayDepth,
+    parameter int unsigned ReorderDepth = bry_pkg::ReorderDepth,
+    parameter int unsigned RBufBeats = bry_pkg::RBufBeats,
+    parameter int unsigned WBufBeats = bry_pkg::WBufBeats,
+    parameter int unsigned QueueDepth = bry_pkg::QueueDepth,
+    parameter int unsigned MaxOutstanding = bry_pkg::MaxOutstanding
 ) (
     input logic clk,
     input logic rst_n,

@@ -1,9 +1,9 @@
 // Receive slot parser and buffers
 
 module bry_unpack #(
-    parameter int unsigned RBufBeats  = 512,
-    parameter int unsigned WBufBeats  = 512,
-    parameter int unsigned QueueDepth = 64
+    parameter int unsigned RBufBeats  = bry_pkg::RBufBeats,
+    parameter int unsigned WBufBeats  = bry_pkg::WBufBeats,
+    parameter int unsigned QueueDepth = bry_pkg::QueueDepth
 ) (
     input logic               clk,
     input logic               rst_n,
