@@ -28,9 +28,10 @@ First review
      - Two NAK modes. SINGLE reports one missing flit and the run after it.
        RANGE reports a missing run and frees nothing. Map entries have a
        valid bit, and a NAK for an unheld sequence is a protocol error.
-     - Murphi link model (``make model``), ``reorder_unit`` (two and three
-       consecutive losses). ``two_lost``: two consecutive flits are lost, one
-       RANGE NAK names both, and each is delivered within 216 cycles.
+     - Murphi link model (``make model``), ``reorder_unit`` (its ``range``
+       test, with two and three consecutive losses). ``two_lost``: two
+       consecutive flits are lost, one RANGE NAK names both, and each is
+       delivered within 216 cycles.
    * - DR2
      - A corrupted resend turns into a resend storm. The receiver drops
        flits 128 or more ahead, the repeated go-back NAK restarts a full
@@ -42,7 +43,13 @@ First review
        remaining range. Dropped flits are repaired by one RANGE NAK.
      - Murphi link model. ``resend_corrupt``: a lost flit whose first
        resend is spoiled too is delivered within 216 + ``NAK_HOLDOFF`` + 2
-       cycles, below ``REPLAY_TIMEOUT``.
+       cycles, below ``REPLAY_TIMEOUT``. ``drop_catch_up`` runs the failing
+       case itself with a 128-deep reorder buffer. A flit and its first
+       resend are spoiled, the receiver drops the flits a reorder depth
+       ahead, one RANGE NAK must reach the sender within 216 cycles of the
+       fill, and ``check_repeats`` fails a resend repeated without a later
+       NAK. ``resend_lost_in_run``: a resend spoiled inside a running range
+       resend is repaired by a SINGLE NAK within 474 cycles.
    * - DR3
      - Four beats of staging with whole-burst messages miss 104 B per cycle
        and deadlock when the far memory interleaves two IDs.
@@ -72,7 +79,9 @@ First review
        11 sideband bits per beat.
      - medium
      - Separate W strobe and R sideband arrays behind the RAM wrapper.
-     - ``wstrb_zero_256``. Synthesis memory report: see the README.
+     - ``wstrb_zero_256``: a 256-beat write with every strobe zero leaves
+       memory unchanged. The macro count of ``make synth`` in the README
+       results.
    * - DR7
      - Silence from the peer ends nothing. A peer held in reset sends no bad
        flits, so no retrain is counted and reads hang.
@@ -107,13 +116,15 @@ First review
      - high
      - Presented transfers sit in output registers outside the clear and
        complete unchanged.
-     - Bound AXI port checker in every test, ``held_ready_reset`` and
-       ``train_en_fall``. These tests found that a response queued behind
-       the presented one left unchanged after the clear. Such a response is
-       now turned into SLVERR, so only the presented transfer completes
-       as it was. The ``peer_reset_a`` and ``peer_reset_b`` tests and their
-       variants run the same checker through a peer reset with traffic
-       both ways.
+     - The bound checker ``bry_axi_port_sva`` in every test, with
+       ``held_ready_reset``, which checks that the R beat and B response
+       held at ``s_axi`` are unchanged after the peer reset, and
+       ``train_en_fall``. These tests showed that a response queued behind
+       the presented one also passed the clear unchanged. Such a response is
+       now turned into SLVERR, so only the presented transfer completes as
+       it was. The ``peer_reset_a`` and ``peer_reset_b`` tests and their
+       variants run the same checker through a peer reset with traffic both
+       ways.
    * - DR10
      - A run of consecutive losses was repaired one flit per round trip.
      - medium
@@ -129,7 +140,7 @@ First review
      - medium
      - ``replay_storm`` runs ``rd_stream`` traffic. R and W buffers grow to
        512 beats, credit counters to 10 bits and the flit type to 1 bit.
-     - ``replay_storm``, see the README results.
+     - ``replay_storm`` at seed 11, see the README results.
    * - DR12
      - The standing backlog lengthens the AXI round trip to about 660
        cycles, so 64 outstanding reads cap 4-beat bursts under errors.
@@ -145,10 +156,15 @@ First review
      - medium
      - The harness holds sub, mgr, pack, replay, reorder and unpack of two
        instances with data outside any property cut and timers scaled down.
-       Handshake properties are proved per unit.
-     - ``make formal``. The handshake proofs of ``bry_axi_sub`` and
-       ``bry_axi_mgr`` pass. The two-instance proofs do not finish their
-       model preparation and fail, as listed in the known issues.
+       Handshake properties are proved per unit. That harness did not finish
+       model preparation and was removed, so the link properties are proved
+       on narrower harnesses, as described in Formal verification.
+     - ``make formal``. ``axi_sub_handshake`` and ``axi_mgr_handshake``
+       prove the handshake properties per unit. ``seq_order`` proves
+       delivery on two ``bry_replay`` and ``bry_reorder`` pairs. The
+       ``credit_bound`` and ``resp_bound`` proofs hold two ``bry_pack``,
+       ``bry_replay`` and ``bry_reorder`` sides, with the limits listed in
+       the known issues of the README.
 
 Second review
 -------------
@@ -171,7 +187,12 @@ Second review
      - A fall of ``TRAIN_EN`` outside DISABLED is a link failure. The link
        clears, outstanding transactions complete with SLVERR, and the state
        machine enters DISABLED.
-     - ``train_en_fall`` (seeds 1 and 2)
+     - ``train_en_fall`` (seeds 1 and 2): ``TRAIN_EN`` is cleared with reads
+       and writes outstanding. Every part-delivered read ends in SLVERR beats,
+       reads and writes complete with SLVERR, same-ID requests complete at
+       once while the instance is DISABLED, and a new session runs.
+       ``align_train_en_fall`` clears ``TRAIN_EN`` in ALIGN, once before the
+       first ``LINK_UP`` and once during a retrain with traffic outstanding.
    * - DR15
      - Two packages enabled at different times both reach FAILED, because
        the first one counts its lonely training timeouts as unrecovered
@@ -181,6 +202,9 @@ Second review
        repeats without counting towards ``RETRAIN_LIMIT``, and requests get
        SLVERR at once.
      - ``late_partner``: the instances are enabled 20,000 cycles apart.
+       Requests complete at once before the first ``LINK_UP``, the first
+       instance repeats training alone without ``LINK_UP`` or FAILED, and
+       both come up with no retrain counted.
    * - DR16
      - Only one end retrains. It waits in ALIGN for a start-of-stream that
        the other end, still in UP, never sends again. The ends chase each
@@ -189,7 +213,10 @@ Second review
      - The transmitter marks the first half of every 64th flit with
        start-of-stream, and the receiver aligns on any marked half.
        ``ALIGN_TIMEOUT`` is well above the period plus the flight time.
-     - ``one_side_retrain``: bad flits in one direction only.
+     - ``one_side_retrain``: bad flits in one direction only. The receiving
+       instance alone retrains once and realigns on the running stream, and
+       both instances end with ``LINK_UP``. ``full_resend_retrain`` runs the
+       same case with ``check_runs`` on.
    * - DR17
      - An R beat held on ``s_axi`` across a peer reset is popped after the
        new session starts, and its credit is returned to a peer that never
@@ -240,8 +267,9 @@ cycle, and the change was reviewed once more in the same way.
      - Held flits leave the reorder buffer at a whole flit per cycle.
        ``bry_unpack`` takes a whole flit per cycle into two-bank R and W
        buffers and two-bank AW, AR and B queues.
-     - ``replay_storm`` at seeds 11, 12 and 13, ``lost_flit``,
-       ``reorder_unit`` (backlog test)
+     - ``replay_storm`` at seed 11 in the regression and at seeds 12 and 13
+       run alone (see the README results), ``lost_flit``, ``reorder_unit``
+       (its ``backlog`` test)
    * - DR20
      - Two AR headers in one flit (slots 3 and 11) reach a whole-flit
        unpacker in one cycle, and a one-port queue loses one. Banking R and
@@ -261,8 +289,9 @@ cycle, and the change was reviewed once more in the same way.
      - A flit passes straight through only when nothing is held and no
        release read is in flight as its first half arrives. Otherwise both
        halves go through the buffer.
-     - ``reorder_unit`` (fill-behind test), and the bound assertion of one
-       flit a cycle with consecutive sequence numbers in every test
+     - ``reorder_unit`` (its ``fillbehind`` test), and the assertions of
+       ``bry_reorder_sva`` in every test, of one flit a cycle with
+       consecutive sequence numbers
    * - DR22
      - Receive rules written for 128 make a 256-deep buffer behave as a
        128-deep one, and a dropped range NAK'd only when release reaches it
@@ -271,8 +300,9 @@ cycle, and the change was reviewed once more in the same way.
      - Store, drop and NAK rules are stated in terms of ``ReorderDepth``. A
        dropped range is NAK'd as soon as it holds the lowest missing
        sequence.
-     - ``reorder_unit`` (far test at depth 256 with a flit 200 ahead, and
-       lag test), ``double_loss`` (seeds 1 and 2), and ``drop_catch_up``,
+     - ``reorder_unit`` (its ``far`` test at depth 256 with a flit 200
+       ahead, and its ``lagnak`` test), ``double_loss`` (seeds 1 and 2), and
+       ``drop_catch_up``,
        which drops flits ahead of a 128-deep reorder buffer at the top level
    * - DR23
      - In a double loss the 128-entry replay buffer, not the window, stops
@@ -292,4 +322,6 @@ cycle, and the change was reviewed once more in the same way.
      - The window is min(2 x ``ReplayDepth``, a quarter of the sequence
        space). A proof task with a reorder depth below the window reaches
        the drop path.
-     - ``make formal PROOF=seq_order`` and its cover task
+     - ``make formal PROOF=seq_order``. Its tasks ``prove_drop`` and
+       ``bmc_drop`` prove delivery at a reorder depth of 2, below the window
+       of 4, and ``cover_drop`` reaches the drop path.
