@@ -20,8 +20,8 @@ Running the tests
 -----------------
 
 You run the regression with ``make test``. It runs every line of
-``dv/tests/regress.list``, four tests at a time unless you set
-``REGRESS_JOBS``. A line gives the test, its kind (unit or top), its seed and
+``dv/tests/regress.list``, ``REGRESS_JOBS`` tests at a time, which defaults
+to ``JOBS`` and so to the number of cores. A line gives the test, its kind (unit or top), its seed and
 the channel error rates ``FLIT_ERR`` and ``BYTE_ERR``. You run one test with
 ``make test TEST=name SEED=n`` and add ``FLIT_ERR`` and ``BYTE_ERR`` for channel
 errors. ``DEPTH=n`` sets the replay and reorder depths of both instances, and
@@ -177,8 +177,10 @@ top. The RTL modules contain no assertions.
    * - ``bry_lsm_sva``
      - Link control, handshake state, start-of-stream marking, APB and
        counters that move only up unless written
-   * - ``bry_fifo_sva`` and ``bry_skid_sva``
-     - FIFO occupancy bounds, and skid buffer output held until taken
+   * - ``bry_fifo_sva``, ``bry_fifo_2w_sva`` and ``bry_skid_sva``
+     - FIFO occupancy bounds, pushes only into room, the second write port
+       of a two-bank FIFO used only with the first, and skid buffer output
+       held until taken
    * - ``bry_link_order_sva``
      - Across the two instances, each flit taken by the sending replay unit
        is released once, in order and with its payload by the receiving
@@ -186,6 +188,12 @@ top. The RTL modules contain no assertions.
    * - ``bry_link_credit_sva``
      - Across the two instances, the credits in use on each channel never
        exceed the far buffer's pool and are never fewer than its occupancy
+   * - ``bry_link_resp_sva``
+     - Across the two instances, in each direction, an R beat or B response
+       owed by the far ``m_axi`` reaches the near ``s_axi`` within
+       2 x (31 + C) cycles, where C is the channel round trip. The check is
+       held off around clears, resets and replays, and it prints the longest
+       wait.
    * - ``bry_link_stats``
      - Prints one ``STATS`` line per instance at the end of a run: the
        longest hold of in-order release, the peak reorder occupancy, flits
@@ -249,10 +257,11 @@ two-instance testbench.
      - 1
      - 48 IDs with R beats interleaved by the far memory
    * - ``rand_traffic``
-     - 1, 2, 5
+     - 1, 2, 3, 5
      - Random bursts of every type, size and length, backpressure on every
-       channel, AWREADY held until WVALID. Seed 5 runs with ``FLIT_ERR`` 200
-       and ``BYTE_ERR`` 20.
+       channel, AWREADY held until WVALID. Seeds 3 and 5 run with
+       ``FLIT_ERR`` 200 and ``BYTE_ERR`` 20, and seed 3 also dumps its first
+       3,000 flits for the FEC and CRC reference.
    * - ``rd_stream``
      - 3
      - Sustained R rate of 16-beat reads, target 104 B per cycle
