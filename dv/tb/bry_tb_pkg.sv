@@ -1,25 +1,7 @@
 // Testbench package
 
 package bry_tb_pkg;
-
-  // Registers
-  localparam logic [11:0] CTRL = 12'h000;
-  localparam logic [11:0] STATUS = 12'h004;
-  localparam logic [11:0] ERR_CNT = 12'h040;
-  localparam logic [11:0] CNT_CORRECTED = 12'h044;
-  localparam logic [11:0] CNT_BAD_FLIT = 12'h048;
-  localparam logic [11:0] CNT_RETRAIN = 12'h05C;
-  localparam logic [11:0] CNT_LINK_FAIL = 12'h060;
-  localparam logic [11:0] CNT_PROTO_ERR = 12'h068;
-  localparam logic [11:0] CNT_ILLEGAL_BURST = 12'h06C;
-
-  localparam logic [31:0] TRAIN_EN = 32'h1;
-  localparam logic [31:0] LINK_UP = 32'h1;
-  localparam logic [31:0] STATUS_FAILED = 32'h2;
-  localparam logic [31:0] LSM_STATE_MASK = 32'h1C;
-  localparam int LSM_STATE_LSB = 2;
-  localparam int HS_STATE_LSB = 5;
-  localparam logic [31:0] EVER_UP = 32'h80;
+  import bry_regs_pkg::*;
 
   // Responses and burst types
   localparam logic [1:0] OKAY = 2'd0;
@@ -30,6 +12,20 @@ package bry_tb_pkg;
   localparam logic [1:0] WRAP = 2'd2;
 
   localparam int LineBytes = 128;
+
+  // STATUS fields
+  function automatic int status_lsm_state(logic [31:0] status);
+    return int'((status & STATUS_LSM_STATE_MASK) >> STATUS_LSM_STATE_SHIFT);
+  endfunction
+
+  function automatic int status_hs_state(logic [31:0] status);
+    return int'((status & STATUS_HS_STATE_MASK) >> STATUS_HS_STATE_SHIFT);
+  endfunction
+
+  // STATUS of a running link: UP, RUN and EVER_UP
+  localparam logic [31:0] StatusRunning = STATUS_LINK_UP_MASK
+      | (32'(LSM_UP) << STATUS_LSM_STATE_SHIFT) | (32'(HS_RUN) << STATUS_HS_STATE_SHIFT)
+      | STATUS_EVER_UP_MASK;
 
   typedef logic [1023:0] beat_t;
   typedef logic [127:0] strb_t;

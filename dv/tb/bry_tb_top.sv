@@ -4,6 +4,7 @@ module bry_tb_top #(
     parameter int unsigned LinkDepth = 256,
     parameter int unsigned LinkReorderDepth = LinkDepth
 );
+  import bry_regs_pkg::*;
   import bry_tb_pkg::*;
 
   // Memory content salts, the model's SALT table

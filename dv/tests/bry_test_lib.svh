@@ -205,8 +205,6 @@ task automatic check_traffic();
 endtask
 
 // Error counters against the flits that each channel delivered while the receiver was aligned
-localparam logic [11:0] CntPeerReset = 12'h064;
-
 // A flit reaches the counters about ten cycles after its half 0 is on phy_rx_data. The margin is
 // generous, as nothing is spoiled while it runs out.
 localparam int CounterSettle = 40;
@@ -220,7 +218,7 @@ task automatic check_side_counters(string side, longint bad, longint fixed);
       CNT_PROTO_ERR,
       CNT_RETRAIN,
       CNT_LINK_FAIL,
-      CntPeerReset,
+      CNT_PEER_RESET,
       CNT_ILLEGAL_BURST
   };
   longint expected_errors;

@@ -178,7 +178,7 @@ task automatic test_peer_reset();
   // Silence and alignment timeouts must fail A, never hang it
   wait_traffic(100000);
   u_a_mgr.check_done();
-  u_a_apb.apb_poll(STATUS, STATUS_FAILED, 20000);
+  u_a_apb.apb_poll(STATUS, STATUS_FAILED_MASK, 20000);
   if (!u_a_apb.poll_ok) fail_test("A never reached FAILED");
   u_a_apb.apb_read(CNT_LINK_FAIL, data);
   if (data == 0) fail_test("A counted no link failure");
@@ -204,9 +204,7 @@ task automatic bring_up_one(string side);
   end
   $display("%0d: %s link up after %0d cycles", cycle, side, cycle - start);
   expect_reg(side, ERR_CNT, 0, "ERR_CNT");
-  // UP, RUN and EVER_UP
-  expect_reg(side, STATUS, 32'h1 | (32'd3 << LSM_STATE_LSB) | (32'd2 << HS_STATE_LSB) | EVER_UP,
-             "STATUS");
+  expect_reg(side, STATUS, StatusRunning, "STATUS");
 endtask
 
 logic [1:0] train_seen;
@@ -354,11 +352,15 @@ task automatic regs_one(string side);
   if (data !== TRAIN_EN) fail_test($sformatf("%s CTRL: read %0h after TRAIN_EN", side, data));
   repeat (10) @(posedge clk);
   reg_access(side, STATUS, 0, '0, 4'hF, data, error, waits);
-  if (data[4:2] == 3'd0) fail_test($sformatf("%s STATUS %0h: still DISABLED", side, data));
+  if (status_lsm_state(data) == LSM_DISABLED) begin
+    fail_test($sformatf("%s STATUS %0h: still DISABLED", side, data));
+  end
   reg_access(side, CTRL, 1, 32'h0, 4'hF, data, error, waits);
   repeat (10) @(posedge clk);
   reg_access(side, STATUS, 0, '0, 4'hF, data, error, waits);
-  if (data[4:2] != 3'd0) fail_test($sformatf("%s STATUS %0h: not DISABLED", side, data));
+  if (status_lsm_state(data) != LSM_DISABLED) begin
+    fail_test($sformatf("%s STATUS %0h: not DISABLED", side, data));
+  end
   expect_reg(side, CNT_LINK_FAIL, 0, "CNT_LINK_FAIL after TRAIN_EN fall before LINK_UP");
   expect_reg(side, ERR_CNT, 0, "ERR_CNT after TRAIN_EN fall before LINK_UP");
   expect_reg(side, CNT_RETRAIN, 0, "CNT_RETRAIN before LINK_UP");
@@ -373,7 +375,9 @@ task automatic regs_link_fail();
   reg_access("a", CTRL, 1, 32'h0, 4'hF, data, error, waits);
   repeat (10) @(posedge clk);
   reg_access("a", STATUS, 0, '0, 4'hF, data, error, waits);
-  if (data[4:2] != 3'd0) fail_test($sformatf("a STATUS %0h: not DISABLED", data));
+  if (status_lsm_state(data) != LSM_DISABLED) begin
+    fail_test($sformatf("a STATUS %0h: not DISABLED", data));
+  end
   expect_reg("a", CNT_LINK_FAIL, 1, "CNT_LINK_FAIL after TRAIN_EN fall in RUN");
   expect_reg("a", ERR_CNT, 1, "ERR_CNT after TRAIN_EN fall in RUN");
   reg_access("a", ERR_CNT, 1, 32'h0, 4'hF, data, error, waits);

@@ -1,12 +1,5 @@
 // Link state, queue depth and reset quiet time tests
 
-localparam logic [11:0] CovTrainTimeout = 12'h01C;
-localparam logic [11:0] CovAlignTimeout = 12'h020;
-localparam int CovAlignTimeoutReset = 2048;
-localparam int CovStateTrain = 1;
-localparam int CovStateAlign = 2;
-localparam logic [1:0] CovHsSync = 2'd1;
-
 // Training timeout while the PHY of A never finishes training. Short enough that
 // B stays below its SILENCE_TIMEOUT of 4096 cycles while A is away.
 localparam int CovShortTrain = 1500;
@@ -46,10 +39,6 @@ localparam int CovPhaseAlone = 0;
 localparam int CovPhaseOld = 1;
 localparam int CovPhaseClosed = 2;
 
-function automatic int cov_lsm_state(logic [31:0] status);
-  return int'(status[4:2]);
-endfunction
-
 // Poll STATUS until LSM_STATE reads state
 task automatic cov_wait_state(string side, int state, longint limit, output bit ok);
   logic [31:0] data;
@@ -58,7 +47,7 @@ task automatic cov_wait_state(string side, int state, longint limit, output bit 
   ok = 0;
   while (cycle - start < limit) begin
     read_reg(side, STATUS, data);
-    if (cov_lsm_state(data) == state) begin
+    if (status_lsm_state(data) == state) begin
       ok = 1;
       return;
     end
@@ -117,7 +106,7 @@ task automatic test_train_done_drop();
   slow_memories();
   zero_slverr_watch = 1;
   link_up_both();
-  write_reg("a", CovTrainTimeout, CovShortTrain);
+  write_reg("a", TRAIN_TIMEOUT, CovShortTrain);
   train_rise_a = 0;
   train_rise_b = 0;
   start_traffic();
@@ -143,7 +132,7 @@ task automatic test_train_done_drop();
               CovShortTrain
               ));
   end
-  expect_state("a", CovStateTrain, "after the training timeout");
+  expect_state("a", LSM_TRAIN, "after the training timeout");
 
   // Let the PHY finish training
   u_ab.train_hold = 0;
@@ -167,10 +156,8 @@ task automatic test_train_done_drop();
   expect_reg("b", CNT_LINK_FAIL, 0, "CNT_LINK_FAIL");
   expect_reg("a", CNT_PEER_RESET, 0, "CNT_PEER_RESET");
   expect_reg("b", CNT_PEER_RESET, 0, "CNT_PEER_RESET");
-  expect_reg("a", STATUS, 32'h1 | (32'd3 << LSM_STATE_LSB) | (32'd2 << HS_STATE_LSB) | EVER_UP,
-             "STATUS");
-  expect_reg("b", STATUS, 32'h1 | (32'd3 << LSM_STATE_LSB) | (32'd2 << HS_STATE_LSB) | EVER_UP,
-             "STATUS");
+  expect_reg("a", STATUS, StatusRunning, "STATUS");
+  expect_reg("b", STATUS, StatusRunning, "STATUS");
 endtask
 
 // TRAIN_EN cleared while A aligns, first alone before any LINK_UP, then in a
@@ -185,12 +172,12 @@ task automatic test_align_train_en_fall();
   u_b_mgr.phase_limit = CovPhaseAlone;
 
   // A alone; its requests complete at once
-  write_reg("a", CovAlignTimeout, CovLongAlign);
+  write_reg("a", ALIGN_TIMEOUT, CovLongAlign);
   u_a_apb.apb_write(CTRL, TRAIN_EN);
   $display("%0d: TRAIN_EN set on A alone", cycle);
   start_traffic();
   wait_phase("a", CovPhaseAlone, 400, "requests before LINK_UP");
-  cov_wait_state("a", CovStateAlign, 5000, ok);
+  cov_wait_state("a", LSM_ALIGN, 5000, ok);
   if (!ok) return;
 
   // Clear TRAIN_EN in ALIGN; nothing is counted before the first LINK_UP
@@ -201,7 +188,7 @@ task automatic test_align_train_en_fall();
   expect_reg("a", CNT_LINK_FAIL, 0, "CNT_LINK_FAIL after the TRAIN_EN clear in ALIGN");
   expect_reg("a", CNT_RETRAIN, 0, "CNT_RETRAIN after the TRAIN_EN clear in ALIGN");
   expect_reg("a", ERR_CNT, 0, "ERR_CNT after the TRAIN_EN clear in ALIGN");
-  write_reg("a", CovAlignTimeout, CovAlignTimeoutReset);
+  write_reg("a", ALIGN_TIMEOUT, ALIGN_TIMEOUT_RESET);
 
   // Both up with A's reads and writes outstanding
   relink_both(60000);
@@ -215,7 +202,7 @@ task automatic test_align_train_en_fall();
   u_ba.drop_next = 32'h7FFF_FFFF;
   cov_drop_train_done(ok);
   u_ab.train_hold = 0;
-  cov_wait_state("a", CovStateAlign, 2000, ok);
+  cov_wait_state("a", LSM_ALIGN, 2000, ok);
   if (!ok) return;
   expect_reg("a", CNT_RETRAIN, 1, "CNT_RETRAIN after the train_done drop");
 
@@ -228,7 +215,7 @@ task automatic test_align_train_en_fall();
            u_a_mgr.slverr_writes);
   if (u_a_mgr.slverr_reads == 0) fail_test("no read of A completed with SLVERR");
   if (u_a_mgr.slverr_writes == 0) fail_test("no write of A completed with SLVERR");
-  expect_state("a", StateDisabled, "after the TRAIN_EN clear in ALIGN");
+  expect_state("a", LSM_DISABLED, "after the TRAIN_EN clear in ALIGN");
   expect_reg("a", CNT_LINK_FAIL, 1, "CNT_LINK_FAIL after the TRAIN_EN clear in ALIGN");
   expect_reg("a", CNT_RETRAIN, 1, "CNT_RETRAIN after the TRAIN_EN clear in ALIGN");
 
@@ -240,7 +227,7 @@ task automatic test_align_train_en_fall();
   u_b_apb.apb_write(CTRL, 32'h0);
   u_ba.drop_next = 0;
   repeat (10) @(posedge clk);
-  expect_state("b", StateDisabled, "after the TRAIN_EN clear");
+  expect_state("b", LSM_DISABLED, "after the TRAIN_EN clear");
   expect_reg("b", CNT_LINK_FAIL, 1, "CNT_LINK_FAIL after the TRAIN_EN clear");
   load_new_session();
   u_a_mgr.accept_slverr = 0;
@@ -491,12 +478,12 @@ task automatic cov_watch_quiet(string side, longint released, longint limit);
   left_fresh = -1;
   while (cycle - released < limit) begin
     read_reg(side, STATUS, data);
-    if (left_fresh < 0 && data[6:5] != 2'd0) left_fresh = cycle;
-    if (data[0]) break;
+    if (left_fresh < 0 && status_hs_state(data) != HS_FRESH) left_fresh = cycle;
+    if ((data & LINK_UP) != 0) break;
   end
   $display("%0d: %s handshake left FRESH %0d cycles after its reset", cycle, side,
            left_fresh - released);
-  if (!data[0]) fail_test($sformatf("%s never reached LINK_UP after its reset", side));
+  if ((data & LINK_UP) == 0) fail_test($sformatf("%s never reached LINK_UP after its reset", side));
   if (left_fresh >= 0 && left_fresh - released < CovQuiet) begin
     fail_test($sformatf(
               "%s handshake left FRESH %0d cycles after its reset, quiet time %0d",
@@ -545,13 +532,13 @@ task automatic test_reset_quiet();
   left_b = -1;
   do begin
     read_reg("a", STATUS, status_a);
-    if (left_a < 0 && status_a[6:5] != 2'd0) left_a = cycle;
+    if (left_a < 0 && status_hs_state(status_a) != HS_FRESH) left_a = cycle;
     read_reg("b", STATUS, status_b);
-    if (left_b < 0 && status_b[6:5] != 2'd0) left_b = cycle;
-  end while (!status_a[0] && cycle - released < 20000);
+    if (left_b < 0 && status_hs_state(status_b) != HS_FRESH) left_b = cycle;
+  end while ((status_a & LINK_UP) == 0 && cycle - released < 20000);
   $display("%0d: handshake left FRESH %0d cycles after the reset at A and %0d at B", cycle,
            left_a - released, left_b - released);
-  if (!status_a[0]) fail_test("A never reached LINK_UP");
+  if ((status_a & LINK_UP) == 0) fail_test("A never reached LINK_UP");
   if (left_a >= 0 && left_a - released < CovQuiet) fail_test("A left FRESH inside the quiet time");
   if (left_b >= 0 && left_b - released < CovQuiet) fail_test("B left FRESH inside the quiet time");
 
@@ -568,7 +555,7 @@ task automatic test_reset_quiet();
   sent = cycle;
   read_reg("b", STATUS, data);
   $display("%0d: A sent DATA 0 at %0d; B STATUS %0h", cycle, sent, data);
-  if (data[6:5] != CovHsSync) begin
+  if (status_hs_state(data) != HS_SYNC) begin
     fail_test($sformatf("B not in SYNC when A sent DATA 0 (STATUS %0h)", data));
     return;
   end
@@ -616,7 +603,7 @@ task automatic test_train_fail();
   bit failed;
   reset_both();
   link_up_both();
-  write_reg("a", CovTrainTimeout, CovShortTrain);
+  write_reg("a", TRAIN_TIMEOUT, CovShortTrain);
   train_rise_a = 0;
   cov_drop_train_done(ok);
 
@@ -626,17 +613,17 @@ task automatic test_train_fail();
   last_state = -1;
   while (!failed && cycle - start < 5 * (CovShortTrain + CovRetrainMargin)) begin
     read_reg("a", STATUS, data);
-    if ((data & STATUS_FAILED) != 0) begin
+    if ((data & STATUS_FAILED_MASK) != 0) begin
       failed = 1;
     end else begin
-      if (cov_lsm_state(data) != CovStateTrain && last_state == CovStateTrain) begin
-        fail_test($sformatf("A left TRAIN for state %0d before it failed", cov_lsm_state(data)));
+      if (status_lsm_state(data) != LSM_TRAIN && last_state == LSM_TRAIN) begin
+        fail_test($sformatf("A left TRAIN for state %0d before it failed", status_lsm_state(data)));
       end
-      last_state = cov_lsm_state(data);
+      last_state = status_lsm_state(data);
     end
   end
   if (!failed) fail_test("A never reached FAILED with its PHY held in training");
-  if (last_state != CovStateTrain) fail_test($sformatf("A failed from state %0d", last_state));
+  if (last_state != LSM_TRAIN) fail_test($sformatf("A failed from state %0d", last_state));
   $display("%0d: A failed from TRAIN %0d cycles after the drop", cycle, cycle - start);
 
   // The drop and each of the three training timeouts count a retrain, and the last one fails

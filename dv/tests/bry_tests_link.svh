@@ -1,10 +1,5 @@
 // Link failure, retraining and reset tests
 
-localparam logic [11:0] RETRAIN_THRESH = 12'h010;
-localparam logic [11:0] RETRAIN_LIMIT = 12'h014;
-localparam logic [11:0] CNT_PEER_RESET = 12'h064;
-localparam int RetrainThreshReset = 4;
-localparam int RetrainLimitReset = 3;
 localparam int AnyPhase = 32'h7FFF_FFFF;
 
 // The TRAIN_EN register falls one cycle after its write and the link layer
@@ -14,9 +9,6 @@ localparam int ClearMargin = 4;
 
 // A part-delivered read with this many beats left outlasts the clear margin
 localparam int LongRemainder = 8;
-
-localparam int StateDisabled = 0;
-localparam int StateFailed = 4;
 
 // Fresh presentations at s_axi that must be SLVERR once a clear has passed
 longint strict_a = 0;
@@ -176,7 +168,7 @@ task automatic wait_status(string side, logic [31:0] mask, longint limit, output
       ok = 1;
       return;
     end
-    if ((mask & STATUS_FAILED) == 0 && (data & STATUS_FAILED) != 0) begin
+    if ((mask & STATUS_FAILED_MASK) == 0 && (data & STATUS_FAILED_MASK) != 0) begin
       fail_test($sformatf("%s reached FAILED (STATUS %0h)", side, data));
       return;
     end
@@ -187,10 +179,9 @@ endtask
 task automatic expect_state(string side, int state, string what);
   logic [31:0] data;
   read_reg(side, STATUS, data);
-  if (int'(data[4:2]) != state) begin
-    fail_test($sformatf(
-              "%s %s: LSM_STATE %0d, expected %0d (STATUS %0h)", side, what, data[4:2], state, data
-              ));
+  if (status_lsm_state(data) != state) begin
+    fail_test($sformatf("%s %s: LSM_STATE %0d, expected %0d (STATUS %0h)", side, what,
+                        status_lsm_state(data), state, data));
   end
 endtask
 
@@ -376,7 +367,7 @@ task automatic test_train_en_fall();
            u_a_mgr.slverr_writes);
   if (u_a_mgr.slverr_reads == 0) fail_test("no read of A completed with SLVERR");
   if (u_a_mgr.slverr_writes == 0) fail_test("no write of A completed with SLVERR");
-  expect_state("a", StateDisabled, "after the TRAIN_EN fall");
+  expect_state("a", LSM_DISABLED, "after the TRAIN_EN fall");
   expect_reg("a", CNT_LINK_FAIL, 1, "CNT_LINK_FAIL after the TRAIN_EN fall");
 
   // Same-ID requests while A is DISABLED
@@ -384,14 +375,14 @@ task automatic test_train_en_fall();
   wait_phase("a", 1, 400, "same-ID read and write while DISABLED");
 
   // B loses its partner and fails
-  wait_status("b", STATUS_FAILED, 80000, ok);
+  wait_status("b", STATUS_FAILED_MASK, 80000, ok);
   if (ok) $display("%0d: B reached FAILED", cycle);
   read_reg("b", CNT_RETRAIN, data);
   $display("%0d: B counted %0d retrains", cycle, data);
   expect_reg("b", CNT_LINK_FAIL, 1, "CNT_LINK_FAIL after failing alone");
   u_b_apb.apb_write(CTRL, 32'h0);
   repeat (10) @(posedge clk);
-  expect_state("b", StateDisabled, "after the TRAIN_EN clear in FAILED");
+  expect_state("b", LSM_DISABLED, "after the TRAIN_EN clear in FAILED");
 
   // Retrain and run new traffic
   load_new_session();
@@ -423,12 +414,14 @@ task automatic test_late_partner();
   start_traffic();
   wait_phase("a", 0, 400, "requests before LINK_UP");
   read_reg("a", STATUS, data);
-  if (data[0] || data[7]) fail_test($sformatf("A STATUS %0h: link up without a partner", data));
+  if ((data & (LINK_UP | STATUS_EVER_UP_MASK)) != 0) begin
+    fail_test($sformatf("A STATUS %0h: link up without a partner", data));
+  end
 
   // A trains alone
   while (cycle < enabled + 20000) begin
     read_reg("a", STATUS, data);
-    if ((data & (LINK_UP | STATUS_FAILED)) != 0) begin
+    if ((data & (LINK_UP | STATUS_FAILED_MASK)) != 0) begin
       fail_test($sformatf("A STATUS %0h while training alone", data));
       break;
     end
@@ -461,9 +454,9 @@ task automatic test_late_partner();
   wait_traffic(200000);
   check_session();
   read_reg("a", STATUS, data);
-  if (data[1]) fail_test("A FAILED at the end");
+  if ((data & STATUS_FAILED_MASK) != 0) fail_test("A FAILED at the end");
   read_reg("b", STATUS, data);
-  if (data[1]) fail_test("B FAILED at the end");
+  if ((data & STATUS_FAILED_MASK) != 0) fail_test("B FAILED at the end");
 endtask
 
 // Bad flits from A to B only, so that B alone retrains
@@ -480,8 +473,8 @@ task automatic test_one_side_retrain();
   // Spoil a run of flits in mid-traffic
   wait (u_a_mgr.r_beats > 400 && u_b_mgr.r_beats > 400);
   if (u_a_mgr.all_done() || u_b_mgr.all_done()) fail_test("traffic over before the errors");
-  u_ab.spoil_next = RetrainThreshReset;
-  $display("%0d: spoiling %0d consecutive flits from A to B", cycle, RetrainThreshReset);
+  u_ab.spoil_next = RETRAIN_THRESH_RESET;
+  $display("%0d: spoiling %0d consecutive flits from A to B", cycle, RETRAIN_THRESH_RESET);
   wait_traffic(300000);
   check_session();
   check_flit_counters();
@@ -498,11 +491,11 @@ task automatic test_one_side_retrain();
   expect_reg("b", CNT_PEER_RESET, 0, "CNT_PEER_RESET");
   read_reg("b", CNT_BAD_FLIT, data);
   $display("%0d: B counted %0d bad flits", cycle, data);
-  if (data < RetrainThreshReset) fail_test($sformatf("B counted %0d bad flits", data));
+  if (data < RETRAIN_THRESH_RESET) fail_test($sformatf("B counted %0d bad flits", data));
   read_reg("a", STATUS, data);
-  if (!data[0]) fail_test($sformatf("A STATUS %0h: not LINK_UP", data));
+  if ((data & LINK_UP) == 0) fail_test($sformatf("A STATUS %0h: not LINK_UP", data));
   read_reg("b", STATUS, data);
-  if (!data[0]) fail_test($sformatf("B STATUS %0h: not LINK_UP", data));
+  if ((data & LINK_UP) == 0) fail_test($sformatf("B STATUS %0h: not LINK_UP", data));
 endtask
 
 // Retrain limit exceeded on a dead channel
@@ -532,11 +525,11 @@ task automatic test_link_fail();
   $display("%0d: channel dead both ways", cycle);
   fork
     begin
-      wait_status("a", STATUS_FAILED, 100000, ok_a);
+      wait_status("a", STATUS_FAILED_MASK, 100000, ok_a);
       strict_a = cycle + 1;
     end
     begin
-      wait_status("b", STATUS_FAILED, 100000, ok_b);
+      wait_status("b", STATUS_FAILED_MASK, 100000, ok_b);
       strict_b = cycle + 1;
     end
   join
@@ -563,10 +556,10 @@ task automatic test_link_fail();
 
   // FAILED holds
   repeat (5000) @(posedge clk);
-  expect_state("a", StateFailed, "5000 cycles after failing");
-  expect_state("b", StateFailed, "5000 cycles after failing");
-  expect_reg("a", CNT_RETRAIN, RetrainLimitReset + 1, "CNT_RETRAIN");
-  expect_reg("b", CNT_RETRAIN, RetrainLimitReset + 1, "CNT_RETRAIN");
+  expect_state("a", LSM_FAILED, "5000 cycles after failing");
+  expect_state("b", LSM_FAILED, "5000 cycles after failing");
+  expect_reg("a", CNT_RETRAIN, RETRAIN_LIMIT_RESET + 1, "CNT_RETRAIN");
+  expect_reg("b", CNT_RETRAIN, RETRAIN_LIMIT_RESET + 1, "CNT_RETRAIN");
   expect_reg("a", CNT_LINK_FAIL, 1, "CNT_LINK_FAIL");
   expect_reg("b", CNT_LINK_FAIL, 1, "CNT_LINK_FAIL");
 
@@ -576,8 +569,8 @@ task automatic test_link_fail();
   u_a_apb.apb_write(CTRL, 32'h0);
   u_b_apb.apb_write(CTRL, 32'h0);
   repeat (10) @(posedge clk);
-  expect_state("a", StateDisabled, "after the TRAIN_EN clear");
-  expect_state("b", StateDisabled, "after the TRAIN_EN clear");
+  expect_state("a", LSM_DISABLED, "after the TRAIN_EN clear");
+  expect_state("b", LSM_DISABLED, "after the TRAIN_EN clear");
   expect_reg("a", CNT_LINK_FAIL, 1, "CNT_LINK_FAIL after the TRAIN_EN clear in FAILED");
   expect_reg("b", CNT_LINK_FAIL, 1, "CNT_LINK_FAIL after the TRAIN_EN clear in FAILED");
   load_new_session();
@@ -712,17 +705,17 @@ task automatic first_cycle_apb(string side);
   logic [31:0] data;
   logic error;
   int waits;
-  reg_access(side, RETRAIN_THRESH, 1, RetrainThreshReset + 1, 4'hF, data, error, waits);
+  reg_access(side, RETRAIN_THRESH, 1, RETRAIN_THRESH_RESET + 1, 4'hF, data, error, waits);
   if (error !== 1'b0 || waits != 0) begin
     fail_test($sformatf("%s first-cycle APB write: PSLVERR %0b, %0d wait states", side, error, waits
               ));
   end
   reg_access(side, RETRAIN_THRESH, 0, '0, 4'hF, data, error, waits);
-  if (data !== RetrainThreshReset + 1) begin
+  if (data !== RETRAIN_THRESH_RESET + 1) begin
     fail_test($sformatf("%s RETRAIN_THRESH after the first-cycle write: %0h", side, data));
   end
-  reg_access(side, RETRAIN_THRESH, 1, RetrainThreshReset, 4'hF, data, error, waits);
-  expect_state(side, StateDisabled, "after reset");
+  reg_access(side, RETRAIN_THRESH, 1, RETRAIN_THRESH_RESET, 4'hF, data, error, waits);
+  expect_state(side, LSM_DISABLED, "after reset");
 endtask
 
 // Reset one or both instances; APB setup and AXI VALID come right after
@@ -805,8 +798,6 @@ task automatic test_first_cycle();
   check_session();
 endtask
 
-localparam logic [11:0] CNT_NAK_RX = 12'h050;
-localparam logic [11:0] CNT_FULL_RESEND = 12'h058;
 localparam logic [1:0] HsFresh = 2'd0;
 localparam logic [1:0] HsRun = 2'd2;
 localparam int SeqSpace = 1024;
@@ -1078,9 +1069,9 @@ task automatic test_retrain();
   wait (u_a_mgr.r_beats > 400 && u_b_mgr.r_beats > 400);
 
   // One flit short of the threshold retrains nothing
-  u_ab.spoil_next = RetrainThreshReset - 1;
-  u_ba.spoil_next = RetrainThreshReset - 1;
-  $display("%0d: spoiling %0d flits in a row both ways", cycle, RetrainThreshReset - 1);
+  u_ab.spoil_next = RETRAIN_THRESH_RESET - 1;
+  u_ba.spoil_next = RETRAIN_THRESH_RESET - 1;
+  $display("%0d: spoiling %0d flits in a row both ways", cycle, RETRAIN_THRESH_RESET - 1);
   repeat (2000) @(posedge clk);
   if (train_rise_a != 0 || train_rise_b != 0) begin
     fail_test($sformatf(
@@ -1092,9 +1083,9 @@ task automatic test_retrain();
 
   // The threshold retrains both sides
   if (u_a_mgr.all_done() || u_b_mgr.all_done()) fail_test("traffic over before the retrain");
-  u_ab.spoil_next = RetrainThreshReset;
-  u_ba.spoil_next = RetrainThreshReset;
-  $display("%0d: spoiling %0d flits in a row both ways", cycle, RetrainThreshReset);
+  u_ab.spoil_next = RETRAIN_THRESH_RESET;
+  u_ba.spoil_next = RETRAIN_THRESH_RESET;
+  $display("%0d: spoiling %0d flits in a row both ways", cycle, RETRAIN_THRESH_RESET);
   fork
     wait_train_rise("a", 0, 2000, ok_a);
     wait_train_rise("b", 0, 2000, ok_b);
@@ -1119,16 +1110,14 @@ task automatic test_retrain();
   expect_reg("b", CNT_RETRAIN, 1, "CNT_RETRAIN");
   expect_at_least("a", CNT_FULL_RESEND, 1, "CNT_FULL_RESEND");
   expect_at_least("b", CNT_FULL_RESEND, 1, "CNT_FULL_RESEND");
-  expect_at_least("a", CNT_BAD_FLIT, 2 * RetrainThreshReset - 1, "CNT_BAD_FLIT");
-  expect_at_least("b", CNT_BAD_FLIT, 2 * RetrainThreshReset - 1, "CNT_BAD_FLIT");
+  expect_at_least("a", CNT_BAD_FLIT, 2 * RETRAIN_THRESH_RESET - 1, "CNT_BAD_FLIT");
+  expect_at_least("b", CNT_BAD_FLIT, 2 * RETRAIN_THRESH_RESET - 1, "CNT_BAD_FLIT");
   expect_reg("a", CNT_LINK_FAIL, 0, "CNT_LINK_FAIL");
   expect_reg("b", CNT_LINK_FAIL, 0, "CNT_LINK_FAIL");
   expect_reg("a", CNT_PEER_RESET, 0, "CNT_PEER_RESET");
   expect_reg("b", CNT_PEER_RESET, 0, "CNT_PEER_RESET");
-  expect_reg("a", STATUS, 32'h1 | (32'd3 << LSM_STATE_LSB) | (32'd2 << HS_STATE_LSB) | EVER_UP,
-             "STATUS");
-  expect_reg("b", STATUS, 32'h1 | (32'd3 << LSM_STATE_LSB) | (32'd2 << HS_STATE_LSB) | EVER_UP,
-             "STATUS");
+  expect_reg("a", STATUS, StatusRunning, "STATUS");
+  expect_reg("b", STATUS, StatusRunning, "STATUS");
 endtask
 
 // A range resend from A, and A retrains before the resend reaches its end
@@ -1169,8 +1158,8 @@ task automatic test_retrain_during_replay();
 
   // Spoil B's flits so that A retrains while its resend runs
   repeat (2 * ResendLead) @(posedge clk);
-  u_ba.spoil_next = RetrainThreshReset;
-  $display("%0d: spoiling %0d flits in a row from B to A", cycle, RetrainThreshReset);
+  u_ba.spoil_next = RETRAIN_THRESH_RESET;
+  $display("%0d: spoiling %0d flits in a row from B to A", cycle, RETRAIN_THRESH_RESET);
   wait_train_rise("a", 0, 2000, ok_a);
   resends  = a_resends;
   last_seq = a_resend_last;
@@ -1341,7 +1330,7 @@ task automatic wait_last_retrain(string side, longint limit);
       fail_test($sformatf("%s counted %0d retrains in %0d cycles", side, data, limit));
       return;
     end
-  end while (data < RetrainLimitReset);
+  end while (data < RETRAIN_LIMIT_RESET);
   read_reg(side, CNT_LINK_FAIL, data);
   if (data != 0) fail_test($sformatf("%s had failed before it was sampled", side));
   else $display("%0d: %s at its last retrain before failing", cycle, side);
@@ -1464,7 +1453,9 @@ task automatic test_peer_reset_side(string reset_side, string variant);
     end while (data == 0 && cycle - start < 20000);
     if (data == 0) fail_test($sformatf("%s never retrained after the reset", stay));
     read_reg(stay, STATUS, data);
-    if (data[1]) fail_test($sformatf("%s FAILED before the reset side came back", stay));
+    if ((data & STATUS_FAILED_MASK) != 0) begin
+      fail_test($sformatf("%s FAILED before the reset side came back", stay));
+    end
     read_reg(stay, CNT_RETRAIN, data);
     write_reg(reset_side, CTRL, TRAIN_EN);
     $display("%0d: %s retrained %0d times; TRAIN_EN set on %s", cycle, stay, data, reset_side);
@@ -1493,7 +1484,7 @@ task automatic test_peer_reset_side(string reset_side, string variant);
 
   // Clear on the other side
   if (variant == "never") begin
-    wait_status(stay, STATUS_FAILED, 60000, ok);
+    wait_status(stay, STATUS_FAILED_MASK, 60000, ok);
     clear_at = cycle + longint'(ClearMargin);
     if (ok) $display("%0d: %s reached FAILED", cycle, stay);
   end else begin
@@ -1520,13 +1511,13 @@ task automatic test_peer_reset_side(string reset_side, string variant);
     set_request_limit(stay, 1000);
     set_phase_limit(stay, 1);
     wait_phase(stay, 1, 400, "requests while FAILED");
-    expect_state(stay, StateFailed, "after its requests");
-    expect_reg(stay, CNT_RETRAIN, RetrainLimitReset + 1, "CNT_RETRAIN");
+    expect_state(stay, LSM_FAILED, "after its requests");
+    expect_reg(stay, CNT_RETRAIN, RETRAIN_LIMIT_RESET + 1, "CNT_RETRAIN");
     expect_reg(stay, CNT_LINK_FAIL, 1, "CNT_LINK_FAIL");
     expect_reg(stay, CNT_PEER_RESET, 0, "CNT_PEER_RESET");
     write_reg(stay, CTRL, 32'h0);
     repeat (10) @(posedge clk);
-    expect_state(stay, StateDisabled, "after the TRAIN_EN clear");
+    expect_state(stay, LSM_DISABLED, "after the TRAIN_EN clear");
     relink_both(60000);
   end else begin
     fork
@@ -1539,7 +1530,7 @@ task automatic test_peer_reset_side(string reset_side, string variant);
     read_reg(stay, CNT_RETRAIN, data);
     $display("%0d: %s counted %0d retrains", cycle, stay, data);
     if (variant == "quick" && data != 0) fail_test("retrain counted on a quick peer reset");
-    if (variant == "late" && (data == 0 || data > RetrainLimitReset)) begin
+    if (variant == "late" && (data == 0 || data > RETRAIN_LIMIT_RESET)) begin
       fail_test($sformatf("%0d retrains counted on a late peer reset", data));
     end
   end
@@ -1733,7 +1724,7 @@ task automatic test_link_fail_partial();
       $display(
           "%0d: A has %0d part-delivered reads, W burst part-accepted %0b, %0d W beats since its stall",
           cycle, partial_a.size(), a_w_mid, u_a_mgr.w_beats - w_beats_held[0]);
-      wait_status("a", STATUS_FAILED, 100000, ok_a);
+      wait_status("a", STATUS_FAILED_MASK, 100000, ok_a);
       strict_a = cycle + longint'(ClearMargin);
     end
     begin
@@ -1742,7 +1733,7 @@ task automatic test_link_fail_partial();
       $display(
           "%0d: B has %0d part-delivered reads, W burst part-accepted %0b, %0d W beats since its stall",
           cycle, partial_b.size(), b_w_mid, u_b_mgr.w_beats - w_beats_held[1]);
-      wait_status("b", STATUS_FAILED, 100000, ok_b);
+      wait_status("b", STATUS_FAILED_MASK, 100000, ok_b);
       strict_b = cycle + longint'(ClearMargin);
     end
   join
@@ -1789,8 +1780,8 @@ task automatic test_link_fail_partial();
     wait_phase("a", 1, 400, "requests while FAILED");
     wait_phase("b", 1, 400, "requests while FAILED");
   join
-  expect_reg("a", CNT_RETRAIN, RetrainLimitReset + 1, "CNT_RETRAIN");
-  expect_reg("b", CNT_RETRAIN, RetrainLimitReset + 1, "CNT_RETRAIN");
+  expect_reg("a", CNT_RETRAIN, RETRAIN_LIMIT_RESET + 1, "CNT_RETRAIN");
+  expect_reg("b", CNT_RETRAIN, RETRAIN_LIMIT_RESET + 1, "CNT_RETRAIN");
   expect_reg("a", CNT_LINK_FAIL, 1, "CNT_LINK_FAIL");
   expect_reg("b", CNT_LINK_FAIL, 1, "CNT_LINK_FAIL");
 
@@ -1800,8 +1791,8 @@ task automatic test_link_fail_partial();
   u_a_apb.apb_write(CTRL, 32'h0);
   u_b_apb.apb_write(CTRL, 32'h0);
   repeat (10) @(posedge clk);
-  expect_state("a", StateDisabled, "after the TRAIN_EN clear");
-  expect_state("b", StateDisabled, "after the TRAIN_EN clear");
+  expect_state("a", LSM_DISABLED, "after the TRAIN_EN clear");
+  expect_state("b", LSM_DISABLED, "after the TRAIN_EN clear");
   load_new_session();
   relink_both(60000);
   open_session();

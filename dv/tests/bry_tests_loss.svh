@@ -1,14 +1,5 @@
 // Loss recovery tests
 
-// Registers beyond the package's list
-localparam logic [11:0] LossRetrainThresh = 12'h010;
-localparam logic [11:0] LossReplayTimeout = 12'h028;
-localparam logic [11:0] LossNakHoldoff = 12'h02C;
-localparam logic [11:0] LossCntNakTx = 12'h04C;
-localparam logic [11:0] LossCntNakRx = 12'h050;
-localparam logic [11:0] LossCntResend = 12'h054;
-localparam logic [11:0] LossCntFullResend = 12'h058;
-
 // One lost flit may hold release for the modeled round trip plus 24 cycles
 localparam int LossRoundTrip = 192;
 localparam int LossDelayLimit = LossRoundTrip + 24;
@@ -83,10 +74,10 @@ task automatic loss_read_counters(string side);
   logic [11:0] offsets[7] = '{
       ERR_CNT,
       CNT_BAD_FLIT,
-      LossCntNakTx,
-      LossCntNakRx,
-      LossCntResend,
-      LossCntFullResend,
+      CNT_NAK_TX,
+      CNT_NAK_RX,
+      CNT_RESEND,
+      CNT_FULL_RESEND,
       CNT_RETRAIN
   };
   logic [31:0] data;
@@ -110,7 +101,7 @@ endtask
 task automatic loss_check(bit exact);
   int lines_a;
   int lines_b;
-  logic [11:0] quiet[4] = '{CNT_PROTO_ERR, CNT_RETRAIN, CNT_LINK_FAIL, CntPeerReset};
+  logic [11:0] quiet[4] = '{CNT_PROTO_ERR, CNT_RETRAIN, CNT_LINK_FAIL, CNT_PEER_RESET};
   string quiet_names[4] = '{"CNT_PROTO_ERR", "CNT_RETRAIN", "CNT_LINK_FAIL", "CNT_PEER_RESET"};
   u_a_mgr.check_done();
   u_b_mgr.check_done();
@@ -305,8 +296,8 @@ task automatic test_resend_corrupt();
   int limit;
   timeout = cycle + 100000;
   loss_start();
-  u_b_apb.apb_read(LossNakHoldoff, holdoff);
-  u_b_apb.apb_read(LossReplayTimeout, replay_timeout);
+  u_b_apb.apb_read(NAK_HOLDOFF, holdoff);
+  u_b_apb.apb_read(REPLAY_TIMEOUT, replay_timeout);
   limit = LossDelayLimit + int'(holdoff) + HeaderPeriod;
   $display(
       "resend_corrupt: DATA flit %0d and its first resend spoiled B->A, NAK_HOLDOFF %0d, REPLAY_TIMEOUT %0d, bound %0d",
@@ -447,8 +438,8 @@ task automatic resend_overtake(string test, bit skip);
   if (!$value$plusargs("LOSS_REPLAY_TIMEOUT=%d", replay_timeout)) replay_timeout = 300;
   loss_start();
   u_ba.check_skip = skip;
-  u_b_apb.apb_write(LossRetrainThresh, 32'd255);
-  u_b_apb.apb_write(LossReplayTimeout, replay_timeout);
+  u_b_apb.apb_write(RETRAIN_THRESH, 32'd255);
+  u_b_apb.apb_write(REPLAY_TIMEOUT, replay_timeout);
   u_ba.replay_timeout = replay_timeout;
   wait (u_ba.next_seq == LossSeq);
   $display("%0d: %s: A->B spoiled until B starts a full resend, REPLAY_TIMEOUT %0d", cycle, test,
@@ -488,7 +479,7 @@ task automatic test_replay_timeout_clean();
   channel_loop = u_ab.delay + u_ba.delay;
   if (!$value$plusargs("LOSS_REPLAY_TIMEOUT=%d", setting)) setting = OwnLoop + channel_loop;
   loss_start();
-  u_b_apb.apb_write(LossReplayTimeout, setting);
+  u_b_apb.apb_write(REPLAY_TIMEOUT, setting);
   u_ba.replay_timeout = setting;
   $display(
       "%0d: replay_timeout_clean: REPLAY_TIMEOUT %0d at B, own part %0d plus channel round trip %0d",
@@ -555,9 +546,9 @@ task automatic test_replay_timeout_short();
   // Turn off the channel's timing check of full resends, which holds only above the ack loop.
   // Below it the timer runs out while acks already on the wire have yet to reach the replay unit.
   u_ba.check_timeout = 0;
-  u_b_apb.apb_write(LossReplayTimeout, Setting);
+  u_b_apb.apb_write(REPLAY_TIMEOUT, Setting);
   u_ba.replay_timeout = Setting;
-  u_b_apb.apb_read(LossNakHoldoff, holdoff);
+  u_b_apb.apb_read(NAK_HOLDOFF, holdoff);
   $display("%0d: replay_timeout_short: REPLAY_TIMEOUT %0d at B, NAK_HOLDOFF %0d, clean channel",
            cycle, Setting, holdoff);
   wait_traffic(60000);

@@ -408,7 +408,7 @@ task automatic test_proto_error(string variant);
   inject_flits(rows);
 
   // B counts one protocol error and fails
-  wait_status("b", STATUS_FAILED, 4000, ok);
+  wait_status("b", STATUS_FAILED_MASK, 4000, ok);
   strict_b = cycle + longint'(ClearMargin);
   if (ok) $display("%0d: B reached FAILED", cycle);
   $display("%0d: B released the malformed flit in cycle %0d and cleared in cycle %0d", cycle,
@@ -440,7 +440,7 @@ task automatic test_proto_error(string variant);
   // Requests while FAILED complete at once
   u_b_mgr.phase_limit = 1;
   wait_phase("b", 1, 400, "requests while FAILED");
-  expect_state("b", StateFailed, "after its requests");
+  expect_state("b", LSM_FAILED, "after its requests");
 
   // Software clears TRAIN_EN on B and sets it again
   u_a_mem.ar_ready_pct = 100;
@@ -448,7 +448,7 @@ task automatic test_proto_error(string variant);
   u_a_mem.w_ready_pct  = 100;
   write_reg("b", CTRL, 32'h0);
   repeat (10) @(posedge clk);
-  expect_state("b", StateDisabled, "after the TRAIN_EN clear");
+  expect_state("b", LSM_DISABLED, "after the TRAIN_EN clear");
   relink_both(60000);
   fork
     wait_status("a", LINK_UP, 40000, ok_a);
@@ -593,7 +593,7 @@ task automatic test_replay_error(string variant);
   end
 
   // B counts one protocol error and fails
-  wait_status("b", STATUS_FAILED, 4000, ok);
+  wait_status("b", STATUS_FAILED_MASK, 4000, ok);
   if (ok) $display("%0d: B reached FAILED", cycle);
   expect_reg("b", CNT_PROTO_ERR, 1, "CNT_PROTO_ERR");
   expect_reg("b", CNT_LINK_FAIL, 1, "CNT_LINK_FAIL");
@@ -612,12 +612,12 @@ task automatic test_replay_error(string variant);
   // Requests while FAILED complete at once
   u_b_mgr.phase_limit = 1;
   wait_phase("b", 1, 400, "requests while FAILED");
-  expect_state("b", StateFailed, "after its requests");
+  expect_state("b", LSM_FAILED, "after its requests");
 
   // Software clears TRAIN_EN on B and sets it again, and A sees a peer reset
   write_reg("b", CTRL, 32'h0);
   repeat (10) @(posedge clk);
-  expect_state("b", StateDisabled, "after the TRAIN_EN clear");
+  expect_state("b", LSM_DISABLED, "after the TRAIN_EN clear");
   fresh_watch_a = 1;
   fork
     relink_both(60000);

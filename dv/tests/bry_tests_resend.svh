@@ -11,7 +11,7 @@ task automatic resend_start(int replay_timeout);
   loss_start();
   u_ab.check_runs = 1;
   u_ba.check_runs = 1;
-  u_b_apb.apb_write(LossReplayTimeout, replay_timeout);
+  u_b_apb.apb_write(REPLAY_TIMEOUT, replay_timeout);
   u_ba.replay_timeout = replay_timeout;
 endtask
 
@@ -114,7 +114,7 @@ task automatic test_resend_lost_in_run();
   u_ba.capture_cycle = -1;
   loss_capture_beat  = -1;
   loss_start();
-  u_b_apb.apb_read(LossNakHoldoff, holdoff);
+  u_b_apb.apb_read(NAK_HOLDOFF, holdoff);
   limit = LossDelayLimit + int'(holdoff) + HeaderPeriod;
   $display(
       "resend_lost_in_run: DATA flits %0d to %0d dropped B->A, the resend of %0d spoiled, NAK_HOLDOFF %0d, bound %0d",

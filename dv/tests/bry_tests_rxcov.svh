@@ -183,7 +183,7 @@ task automatic test_drop_catch_up();
     return;
   end
   loss_start();
-  u_b_apb.apb_read(LossNakHoldoff, holdoff);
+  u_b_apb.apb_read(NAK_HOLDOFF, holdoff);
   u_ba.lose_seq(LossSeq);
   u_ba.lose_resend(LossSeq, 1);
   wait_traffic(60000);
