@@ -2,7 +2,9 @@
 
 `timescale 1ns / 1ps
 
-module bry_gls_side #(
+module bry_gls_side
+  import bry_regs_pkg::*;
+#(
     parameter string Name = "a"
 ) (
     input  logic          clk,
@@ -20,9 +22,6 @@ module bry_gls_side #(
   localparam int IdW = 8;
   localparam int BeatBytes = DataW / 8;
   localparam int TrainDelay = 24;
-  localparam logic [11:0] RegCtrl = 12'h000;
-  localparam logic [11:0] RegStatus = 12'h004;
-  localparam logic [11:0] RegErrCnt = 12'h040;
 
   // Subordinate port, driven by the read issuer
   logic s_awvalid, s_awready, s_wvalid, s_wready, s_bvalid, s_bready;
@@ -421,18 +420,18 @@ module bry_gls_side #(
     logic [31:0] data;
     int start;
     start = $time;
-    apb(1'b1, RegCtrl, 32'h1, data);
+    apb(1'b1, CTRL, TRAIN_EN, data);
     data = 0;
-    for (int i = 0; i < limit && !data[0]; i++) begin
-      apb(1'b0, RegStatus, 0, data);
+    for (int i = 0; i < limit && (data & LINK_UP) == 0; i++) begin
+      apb(1'b0, STATUS, 0, data);
     end
     cycles = ($time - start) / 10;
-    if (!data[0]) begin
+    if ((data & LINK_UP) == 0) begin
       error($sformatf("no LINK_UP after %0d polls, STATUS 0x%08h", limit, data));
     end else begin
       $display("gls %s: LINK_UP after about %0d cycles, STATUS 0x%08h", Name, cycles, data);
     end
-    apb(1'b0, RegErrCnt, 0, data);
+    apb(1'b0, ERR_CNT, 0, data);
     if (data !== 0) error($sformatf("ERR_CNT 0x%08h after bring-up", data));
   endtask
 

@@ -16,7 +16,8 @@ mkdir -p "$work"
 echo "gls: compiling $netlist"
 start=$SECONDS
 iverilog -g2012 -o "$work/gls.vvp" -s bry_gls_tb "$cells"/*RVT*.v "$cells/empty.v" \
-  dv/macro/*.sv "$netlist" dv/gls/bry_gls_side.sv dv/gls/bry_gls_tb.sv > "$work/compile.log" 2>&1 ||
+  dv/macro/*.sv "$netlist" dv/tb/bry_regs_pkg.sv dv/gls/bry_gls_side.sv dv/gls/bry_gls_tb.sv \
+  > "$work/compile.log" 2>&1 ||
   { grep -v "sorry: ifnone" "$work/compile.log" | tail -20; exit 1; }
 echo "gls: compiled in $((SECONDS - start)) s"
 
