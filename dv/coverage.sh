@@ -45,6 +45,10 @@ while read -r name kind seed flit_err byte_err fields; do
     echo "coverage: $name builds its own testbenches without coverage, not counted"
     continue
   fi
+  if [ "$kind" = check ]; then
+    echo "coverage: $name checks sources and runs no simulation, not counted"
+    continue
+  fi
   if [[ " ${folders[*]} " != *" $tb "* ]]; then
     check_sim "$tb"
     folders+=("$tb")

@@ -2,8 +2,10 @@
 # Regression runner
 #
 # Runs one test (first argument) or every line of dv/tests/regress.list, up
-# to REGRESS_JOBS at a time. A line marked "known" is a listed known issue: it
-# runs and its result is printed, but it does not count towards the failures.
+# to REGRESS_JOBS at a time. A line of kind "check" runs the source check
+# dv/check_NAME.py instead of a simulation. A line marked "known" is a listed
+# known issue: it runs and its result is printed, but it does not count
+# towards the failures.
 # A line with DEPTH=N or REORDER_DEPTH=N fields runs on the simulator that make
 # builds with those settings, in its own folder under BUILD_ROOT. A line with
 # FLIT_DUMP=N dumps N flits each way and checks them with the FEC and CRC
@@ -31,6 +33,8 @@ run_one() {
   mkdir -p "$build/logs"
   if [ "$kind" = unit ]; then
     bash "dv/unit/${name%_unit}/run.sh" "$build/unit/${name%_unit}" "$seed" > "$log" 2>&1
+  elif [ "$kind" = check ]; then
+    "${PYTHON:-python3}" "dv/check_$name.py" > "$log" 2>&1
   else
     FLIT_DUMP=$dump bash dv/run_test.sh "$name" "$seed" "$flit_err" "$byte_err" "$build" > "$log" 2>&1
   fi
