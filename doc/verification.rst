@@ -21,7 +21,7 @@ Running the tests
 
 You run the regression with ``make test``. It runs every line of
 ``dv/tests/regress.list``, four tests at a time unless you set
-``REGRESS_JOBS``. A line gives the test, its kind (unit or top), its seed and
+``REGRESS_JOBS``. A line gives the test, its kind (unit, top or check), its seed and
 the channel error rates ``FLIT_ERR`` and ``BYTE_ERR``. You run one test with
 ``make test TEST=name SEED=n`` and add ``FLIT_ERR`` and ``BYTE_ERR`` for channel
 errors. ``DEPTH=n`` sets the replay and reorder depths of both instances, and
@@ -130,6 +130,25 @@ test needs it, and checks that watch the resends on the wire.
        margin). An earlier NAK was sent before the resend arrived, so acting
        on it wastes a flit slot.
 
+The register offsets, fields, STATUS values and reset values are defined
+once for the testbench, in the package ``bry_regs_pkg``
+(``dv/tb/bry_regs_pkg.sv``). The tests and the gate-level bench use its
+names and keep no copies of their own. The names are those of
+``sw/bry_regs.h`` without the ``BRY_`` prefix, and ``TRAIN_EN`` and
+``LINK_UP`` name the masks of those bits, as in the firmware bring-up
+sequence. The ``regs`` test walks the register table of the transaction
+model instead, which gives every register's offset, access type, reset value
+and implemented bits.
+
+The regression line ``reg_map`` is of kind check and runs
+``dv/check_reg_map.py`` without a simulator. It reads the header's
+``#define`` lines and the package's parameters and fails on a name that is
+in one and not the other, on a differing value and on any line that it
+cannot parse. It also compares the model's register table with the header's
+offsets, reset values and field masks. The header gives no masks for the
+counters, so their implemented bits are not compared. You run it alone with
+``make test TEST=reg_map``.
+
 Bound checkers
 --------------
 
@@ -236,6 +255,10 @@ two-instance testbench.
      - 1
      - Reset values, access types, unmapped addresses, counter clearing, link
        failure counting
+   * - ``reg_map``
+     - 1
+     - Register map of the testbench package and the model against
+       ``sw/bry_regs.h``, with no simulation
    * - ``illegal_burst``
      - 1
      - Local SLVERR completion of every illegal burst kind, per-ID order
