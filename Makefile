@@ -125,7 +125,7 @@ coverage:
 	COVER_ONLY="$(COVER_ONLY)" bash dv/coverage.sh $(BUILD)
 
 model:
-	bash model/run.sh
+	bash model/run.sh $(abspath $(BUILD))/model
 
 formal:
 	bash formal/run.sh "$(PROOF)" $(BUILD)/formal

@@ -2,8 +2,8 @@
 # Run the Murphi models
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
-out=$root/build/model
-threads=${THREADS:-8}
+out=${1:-$root/build/model}
+threads=${THREADS:-$(nproc)}
 limit=${LIMIT:-300}
 mkdir -p "$out"
 fail=0
