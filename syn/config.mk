@@ -15,8 +15,12 @@ ifneq ($(BRY_UNIT),)
 export DESIGN_NAME = $(BRY_UNIT)_flat
 export VERILOG_FILES += $(BRY_ROOT)/syn/$(BRY_UNIT)_flat.sv
 
-# Place pins on every track. The wrappers bring the 1,024-bit buses out as
-# pins (4,294 on bry_lsm), more than the default spacing fits around its die.
+# Keep a free track beside every port pin so that each pin can be reached
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+endif
+
+# Place pins on every track for the units that routed that way
+ifneq ($(filter $(BRY_UNIT),bry_lsm bry_unpack_bq),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
@@ -52,5 +56,36 @@ export GDS_ALLOW_EMPTY = fake.*
 # 3.9 ps at WC on a port path with no margin
 export HOLD_SLACK_MARGIN = 10
 
-export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.55
+
+# Size the die from the utilization, except for the units sized below
+ifeq ($(filter $(BRY_UNIT),bry_axi_mgr bry_reorder),)
+export CORE_UTILIZATION = 30
+endif
+
+# Size the die of bry_axi_mgr from its port pins, because detailed routing
+# did not converge with them one track apart. Its 4,832 pins, two tracks of
+# 0.048 um apart on M4 (sides) and M5 (top and bottom), take
+# 4,832 x 2 x 0.048 = 463.9 um of edge. Half again as many places as pins
+# leave room for corners and for pins to sit near their logic:
+# 463.9 x 1.5 = 695.8 um, a square die of 174 um. The 170 um core inside a
+# 2 um margin is 29% utilized (8,271 um2 of cells and macros).
+ifeq ($(BRY_UNIT),bry_axi_mgr)
+export DIE_AREA = 0 0 174 174
+export CORE_AREA = 2 2 172 172
+endif
+
+# Place the 62 tiles of bry_reorder as columns facing 12 um channels
+# (arithmetic in the script), because the automatic placement left
+# horizontal overflow beside its banks. The array is 8 x 28.8 = 230.4 um
+# wide and 4 x 33.6 = 134.4 um tall. A ring of rows 10 um wide at the sides
+# and 20 um above and below holds the port logic, inside a 2 um margin, so
+# the core is 48% utilized (20,832 um2 of cells and tiles).
+ifeq ($(BRY_UNIT),bry_reorder)
+export DIE_AREA = 0 0 254.4 178
+export CORE_AREA = 2 2 252.4 176
+export MACRO_PLACEMENT_TCL = $(BRY_ROOT)/syn/bry_reorder_macros.tcl
+# Keep the 3,117 pins off the sides so that the slot buses run along the
+# channels and never across the columns
+export PLACE_PINS_ARGS += -exclude left:* -exclude right:*
+endif
