@@ -58,21 +58,29 @@ export HOLD_SLACK_MARGIN = 10
 
 export PLACE_DENSITY = 0.55
 
-# Size the die from the utilization, except for the units sized below
-ifeq ($(filter $(BRY_UNIT),bry_axi_mgr bry_reorder),)
-export CORE_UTILIZATION = 30
+# Size the die from the port pins where a 30% utilized die leaves fewer
+# than 1.5 two-track places per pin. Detailed routing of bry_axi_mgr did not
+# converge with its pins one track apart, bry_unpack_place would have 0.88
+# places per pin and bry_unpack_parse 1.45. Each pin takes two tracks of
+# 0.048 um on M4 (sides) or M5 (top and bottom), and half again as many
+# places as pins leave room for the corners and for pins to sit near their
+# logic. The side of the square die is therefore 2 x 0.048 x 1.5 / 4 =
+# 0.036 um per pin, rounded up to a whole micron, with the core 2 um inside.
+# That is 174 um for bry_axi_mgr (29% utilized), 140 um for bry_unpack_parse
+# (29%) and 242 um for bry_unpack_place (10%).
+BRY_PORT_PINS = bry_axi_mgr:4832 bry_unpack_parse:3872 bry_unpack_place:6698
+BRY_PIN_UNITS = $(foreach u,$(BRY_PORT_PINS),$(firstword $(subst :, ,$(u))))
+BRY_PINS = $(patsubst $(BRY_UNIT):%,%,$(filter $(BRY_UNIT):%,$(BRY_PORT_PINS)))
+ifneq ($(BRY_PINS),)
+BRY_SIDE := $(shell echo $$(( ($(BRY_PINS) * 36 + 999) / 1000 )))
+BRY_CORE := $(shell echo $$(( $(BRY_SIDE) - 2 )))
+export DIE_AREA = 0 0 $(BRY_SIDE) $(BRY_SIDE)
+export CORE_AREA = 2 2 $(BRY_CORE) $(BRY_CORE)
 endif
 
-# Size the die of bry_axi_mgr from its port pins, because detailed routing
-# did not converge with them one track apart. Its 4,832 pins, two tracks of
-# 0.048 um apart on M4 (sides) and M5 (top and bottom), take
-# 4,832 x 2 x 0.048 = 463.9 um of edge. Half again as many places as pins
-# leave room for corners and for pins to sit near their logic:
-# 463.9 x 1.5 = 695.8 um, a square die of 174 um. The 170 um core inside a
-# 2 um margin is 29% utilized (8,271 um2 of cells and macros).
-ifeq ($(BRY_UNIT),bry_axi_mgr)
-export DIE_AREA = 0 0 174 174
-export CORE_AREA = 2 2 172 172
+# Size every other die from the utilization, except bry_reorder below
+ifeq ($(filter $(BRY_UNIT),$(BRY_PIN_UNITS) bry_reorder),)
+export CORE_UTILIZATION = 30
 endif
 
 # Place the 62 tiles of bry_reorder as columns facing 12 um channels
