@@ -66,7 +66,7 @@ export PLACE_DENSITY = 0.55
 # places as pins leave room for the corners and for pins to sit near their
 # logic. The side of the square die is therefore 2 x 0.048 x 1.5 / 4 =
 # 0.036 um per pin, rounded up to a whole micron, with the core 2 um inside.
-# That is 174 um for bry_axi_mgr (29% utilized), 140 um for bry_unpack_parse
+# That is 174 um for bry_axi_mgr (28% utilized), 140 um for bry_unpack_parse
 # (29%) and 242 um for bry_unpack_place (10%).
 BRY_PORT_PINS = bry_axi_mgr:4832 bry_unpack_parse:3872 bry_unpack_place:6698
 BRY_PIN_UNITS = $(foreach u,$(BRY_PORT_PINS),$(firstword $(subst :, ,$(u))))
