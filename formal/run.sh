@@ -10,6 +10,7 @@ root="$(cd "$formal_dir/.." && pwd)"
 all_proofs="axi_sub_handshake axi_mgr_handshake seq_order credit_bound resp_bound"
 
 max_jobs="${FORMAL_JOBS:-3}"
+longest_limit=1800
 
 mkdir -p "$build"
 build="$(cd "$build" && pwd)"
@@ -43,7 +44,7 @@ sby_tasks() {
 
 # Describe what a passing task shows
 describe() {
-  local file="$1" task="$2" seconds="$3" full_depth="$4" mode engine depth
+  local file="$1" task="$2" time="$3" full_depth="$4" mode engine depth
   mode="$(sby_option "$file" "$task" mode)"
   engine="$(sby_option "$file" "$task" engine)"
   depth="$(sby_option "$file" "$task" depth)"
@@ -53,14 +54,14 @@ describe() {
   case "$mode" in
     prove)
       if [[ "$engine" == abc\ pdr* ]]; then
-        echo "$task: unbounded, $engine, ${seconds} s"
+        echo "$task: unbounded, $engine, $time"
       else
-        echo "$task: unbounded (k-induction), $engine, ${seconds} s"
+        echo "$task: unbounded (k-induction), $engine, $time"
       fi
       ;;
-    bmc) echo "$task: bounded, depth $depth, $engine, ${seconds} s" ;;
-    cover) echo "$task: every cover reached within depth $depth, $engine, ${seconds} s" ;;
-    *) echo "$task: $mode, ${seconds} s" ;;
+    bmc) echo "$task: bounded, depth $depth, $engine, $time" ;;
+    cover) echo "$task: every cover reached within depth $depth, $engine, $time" ;;
+    *) echo "$task: $mode, $time" ;;
   esac
 }
 
@@ -271,6 +272,20 @@ for name in "${proofs[@]}"; do
   fi
   proof_file[$name]="$copy"
 
+  # Check that every task has its own time limit within the longest allowed
+  bad_limit=""
+  for task in $(sby_tasks "$copy"); do
+    limit="$(sby_option "$copy" "$task" timeout)"
+    if [[ ! "$limit" =~ ^[0-9]+$ ]] || ((limit < 1 || limit > longest_limit)); then
+      bad_limit+=" $task"
+    fi
+  done
+  if [[ -n "$bad_limit" ]]; then
+    echo "$name: FAIL (no time limit of 1 to $longest_limit s for${bad_limit})"
+    failed=1
+    continue
+  fi
+
   echo "$name: tasks $(sby_tasks "$copy" | paste -sd' ' -)"
   for task in $(sby_tasks "$copy"); do
     queue+=("$name $task")
@@ -281,7 +296,7 @@ done
 for entry in "${queue[@]}"; do
   read -r name task <<<"$entry"
   workdir="$build/${name}_$task"
-  rm -rf "$workdir" "$workdir.seconds"
+  rm -rf "$workdir" "$workdir.seconds" "$workdir.cpu"
   while (($(jobs -rp | wc -l) >= max_jobs)); do
     wait -n
   done
@@ -289,11 +304,17 @@ for entry in "${queue[@]}"; do
     trap - EXIT
     ((in_pool)) && pool_take 1
     limit="$(sby_option "${proof_file[$name]}" "$task" timeout)"
-    echo "$name: starting $task, limit ${limit:-none} s"
+    echo "$name: starting $task, limit $limit s"
+    cd "$formal_dir" || exit 1
     start=$SECONDS
-    cd "$formal_dir" && sby -f -d "$workdir" "${proof_file[$name]}" "$task" >"$workdir.log" 2>&1
+
+    # Time sby with every program it starts, solvers included
+    TIMEFORMAT='%U %S'
+    { time sby -f -d "$workdir" "${proof_file[$name]}" "$task" >"$workdir.log" 2>&1; } 2>"$workdir.cpu.raw"
     echo $((SECONDS - start)) >"$workdir.seconds"
-    echo "$name: $task finished after $((SECONDS - start)) s, load average $(cut -d' ' -f1 /proc/loadavg)"
+    awk '{ printf "%d\n", $1 + $2 + 0.5 }' "$workdir.cpu.raw" >"$workdir.cpu"
+    rm -f "$workdir.cpu.raw"
+    echo "$name: $task finished after $((SECONDS - start)) s, CPU $(cat "$workdir.cpu") s, load average $(cut -d' ' -f1 /proc/loadavg)"
     ((in_pool)) && pool_give 1
   ) &
 done
@@ -313,10 +334,11 @@ for name in "${proofs[@]}"; do
       status="$(awk '{ print $1; exit }' "$workdir/status")"
     fi
     seconds="$(cat "$workdir.seconds" 2>/dev/null || echo 0)"
+    cpu="$(cat "$workdir.cpu" 2>/dev/null || echo unknown)"
     limit="$(sby_option "${proof_file[$name]}" "$task" timeout)"
     if ((seconds > longest)); then
       longest=$seconds
-      longest_task="$name $task, limit ${limit:-none} s"
+      longest_task="$name $task, limit $limit s"
     fi
     if [[ "$status" == "PASS" ]]; then
       # Read the options that the task ran with, not the .sby as it is now
@@ -324,10 +346,10 @@ for name in "${proofs[@]}"; do
       if [[ -n "${lowered_depth[$name $task]:-}" ]]; then
         full_depth="$(sby_option "$formal_dir/$name.sby" "$task" depth)"
       fi
-      details+=("$(describe "$workdir/config.sby" "$task" "$seconds" "$full_depth")")
+      details+=("$(describe "$workdir/config.sby" "$task" "$seconds s, CPU $cpu s" "$full_depth")")
     else
       verdict="FAIL"
-      details+=("$task: $status, see $workdir.log")
+      details+=("$task: $status after $seconds s, CPU $cpu s, limit $limit s, see $workdir.log")
     fi
   done
 
