@@ -9,7 +9,9 @@ wlast: mode bmc
 wlast: depth 20
 cover: mode cover
 cover: depth 24
-timeout 1500
+prove: timeout 60
+wlast: timeout 720
+cover: timeout 60
 
 [engines]
 prove: abc pdr

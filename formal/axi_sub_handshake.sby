@@ -9,7 +9,9 @@ rlast: mode bmc
 rlast: depth 13
 cover: mode cover
 cover: depth 24
-timeout 1500
+prove: timeout 120
+rlast: timeout 360
+cover: timeout 60
 
 [engines]
 prove: abc pdr

@@ -13,7 +13,10 @@ frame: mode bmc
 frame: depth 14
 frame_cover: mode cover
 frame_cover: depth 14
-timeout 600
+induct: timeout 180
+cover: timeout 300
+frame: timeout 1020
+frame_cover: timeout 420
 
 [engines]
 induct: smtbmc bitwuzla

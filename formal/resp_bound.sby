@@ -10,7 +10,9 @@ return: mode bmc
 return: depth 44
 cover: mode cover
 cover: depth 30
-timeout 600
+bmc: timeout 1020
+return: timeout 540
+cover: timeout 300
 
 [engines]
 bmc: abc bmc3

@@ -19,12 +19,12 @@ cover: mode cover
 cover: depth 28
 cover_drop: mode cover
 cover_drop: depth 28
-prove: timeout 600
-prove_drop: timeout 600
-bmc: timeout 600
-bmc_drop: timeout 600
-cover: timeout 600
-cover_drop: timeout 600
+prove: timeout 480
+prove_drop: timeout 300
+bmc: timeout 1380
+bmc_drop: timeout 1200
+cover: timeout 60
+cover_drop: timeout 60
 
 [engines]
 prove: smtbmc bitwuzla
