@@ -270,8 +270,6 @@ for name in "${proofs[@]}"; do
     failed=1
     continue
   fi
-  proof_file[$name]="$copy"
-
   # Check that every task has its own time limit within the longest allowed
   bad_limit=""
   for task in $(sby_tasks "$copy"); do
@@ -281,10 +279,11 @@ for name in "${proofs[@]}"; do
     fi
   done
   if [[ -n "$bad_limit" ]]; then
-    echo "$name: FAIL (no time limit of 1 to $longest_limit s for${bad_limit})"
+    echo "$name: FAIL (no time limit between 1 and $longest_limit s for${bad_limit})"
     failed=1
     continue
   fi
+  proof_file[$name]="$copy"
 
   echo "$name: tasks $(sby_tasks "$copy" | paste -sd' ' -)"
   for task in $(sby_tasks "$copy"); do
