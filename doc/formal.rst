@@ -26,10 +26,11 @@ Command                                                                What it d
 Each proof is one ``.sby`` file in ``formal/``. ``run.sh`` runs the tasks of
 every selected proof together, at most three at a time (``FORMAL_JOBS``
 changes the limit), reports each task as it starts, with its time limit, and
-as it ends, with its run time and the load average. It then prints one line
-per proof with the result of every task, its engine, its depth (or
-``unbounded``) and its run time, and last the longest task against its limit.
-It exits non-zero when any task fails, errors, times out or stays undecided.
+as it ends, with its wall time, its processor time and the one-minute load
+average. It then prints one line per proof with the result of every task, its
+engine, its depth (or ``unbounded``) and both times, and last the longest task
+against its limit. It exits non-zero when any task fails, errors, times out or
+stays undecided.
 A proof whose units are missing from ``rtl/`` is reported as ``FAIL (missing
 unit ...)``, and one whose engines call a program that is not installed
 (``sby``, ``yosys``, ``yosys-abc``, ``yosys-smtbmc`` or the SMT solver, such
@@ -49,60 +50,120 @@ The link-layer units take their slot width as a parameter (``SlotW`` of
 ``bry_replay``, ``bry_reorder`` and the flit, payload and release interfaces),
 whose default is the product's 128 bits. The parameter changes widths only.
 
+Time limits
+-----------
+
+Every task has its own wall-clock limit, a ``TASK: timeout SECONDS`` line in
+the ``[options]`` of its ``.sby`` file, and nowhere else. sby stops a task at
+its limit, and the task fails. ``run.sh`` fails a proof before any of its
+tasks starts if one of them has no limit or a limit above 1,800 s. ``make
+formal`` and the CI step use the same limits, and a bounded task that CI runs
+at a smaller depth keeps the limit of its full depth.
+
+A limit is three times the largest processor time of the task at its full
+depth in the runs below, rounded up to a whole minute, with at least 60 s and
+at most 1,800 s. The processor time stands in for the run time on an idle
+machine, which the shared machine does not offer.
+It is the user and system time of sby and of every program that sby starts
+(Yosys, yosys-smtbmc, the SMT solver and yosys-abc). These run one after
+another, each on one thread. A k-induction task runs its base case beside its
+induction step, but the base case ends within seconds. The floor of 60 s
+keeps the cover tasks, which need 5 s to 15 s, clear of start-up delays.
+
+The table gives one run of ``make formal`` (all five proofs, three tasks at a
+time, under ``taskset -c 0-5``) on the present RTL, on the 8-core machine
+shared with other builds and a layout run. The load average is the one-minute
+figure when the task ended. Every task ran with a limit of 1,800 s, and the
+limits in the table were set from this run and the CI run under `Proofs in
+CI`_ afterwards. The run took 41 minutes, and every task passed.
+
+================================  ==========================  =========  ==============  =====  ======  ======
+Task                              Engine and depth            Wall time  Processor time  Load   Limit   Result
+================================  ==========================  =========  ==============  =====  ======  ======
+``axi_sub_handshake`` ``prove``   abc pdr, unbounded          56 s       32 s            8.79   120 s   pass
+``axi_sub_handshake`` ``rlast``   smtbmc bitwuzla, depth 13   215 s      113 s           14.46  420 s   pass
+``axi_sub_handshake`` ``cover``   smtbmc yices, depth 24      22 s       13 s            7.47   60 s    pass
+``axi_mgr_handshake`` ``prove``   abc pdr, unbounded          30 s       18 s            8.69   60 s    pass
+``axi_mgr_handshake`` ``wlast``   smtbmc bitwuzla, depth 20   564 s      237 s           19.08  720 s   pass
+``axi_mgr_handshake`` ``cover``   smtbmc yices, depth 24      16 s       9 s             9.81   60 s    pass
+``seq_order`` ``prove``           smtbmc bitwuzla, unbounded  284 s      142 s           17.24  480 s   pass
+``seq_order`` ``prove_drop``      smtbmc bitwuzla, unbounded  213 s      89 s            18.71  300 s   pass
+``seq_order`` ``bmc``             abc bmc3, depth 31          1364 s     442 s           16.11  1380 s  pass
+``seq_order`` ``bmc_drop``        abc bmc3, depth 31          1166 s     382 s           16.94  1200 s  pass
+``seq_order`` ``cover``           smtbmc yices, depth 28      14 s       5 s             18.98  60 s    pass
+``seq_order`` ``cover_drop``      smtbmc yices, depth 28      26 s       10 s            19.05  60 s    pass
+``credit_bound`` ``induct``       smtbmc bitwuzla, unbounded  111 s      52 s            19.03  180 s   pass
+``credit_bound`` ``cover``        smtbmc yices, depth 20      168 s      87 s            17.24  360 s   pass
+``credit_bound`` ``frame``        abc bmc3, depth 14          987 s      331 s           16.38  1020 s  pass
+``credit_bound`` ``frame_cover``  smtbmc yices, depth 14      218 s      121 s           16.27  420 s   pass
+``resp_bound`` ``bmc``            abc bmc3, depth 44          608 s      324 s           12.10  1020 s  pass
+``resp_bound`` ``return``         abc bmc3, depth 44          383 s      171 s           13.64  540 s   pass
+``resp_bound`` ``cover``          smtbmc yices, depth 30      184 s      91 s            16.78  360 s   pass
+================================  ==========================  =========  ==============  =====  ======  ======
+
+The processor time of a task changes from run to run by up to a quarter.
+``cover`` of ``resp_bound`` needed 91 s here and 113 s in the CI run. The CI
+run set the limits of ``rlast`` of ``axi_sub_handshake`` and of the ``cover``
+tasks of ``credit_bound`` and ``resp_bound``.
+
+A run of ``make formal PROOF=seq_order`` with these limits, three tasks at a
+time under ``taskset -c 0-5``, passed in 8 minutes at one-minute load averages
+between 14 and 20. Its tasks took 222 s, 117 s, 499 s, 396 s, 11 s and 16 s in
+the order of the table, with 143 s, 84 s, 359 s, 295 s, 7 s and 11 s of
+processor time.
+
+On a loaded machine a task gets less than a whole core, and its wall time
+grows with the load. In this run the wall time was 1.7 to 3.1 times the
+processor time, and in the CI run 1.2 to 2.1 times at similar load averages. ``bmc`` and ``bmc_drop`` of ``seq_order`` and ``frame`` of
+``credit_bound`` ended 16 s, 34 s and 33 s short of the limits set from them,
+so at a load average near 17 or above, three tasks at a time, they can time
+out. Fewer tasks at a time (``FORMAL_JOBS=1`` or ``2``) give each task a
+larger share of the machine, as explained under `Proofs in CI`_.
+
 Proofs
 ------
 
-The run times below were measured with ``make formal PROOF=NAME``, three
-tasks at a time, on an 8-core machine shared with other builds, at one-minute
-load averages between 17 and 21. The cover tasks of the unit proofs took 37 s
-(``axi_sub_handshake``) and 28 s (``axi_mgr_handshake``). In this run the
-``bmc`` task of ``seq_order`` reached its 600 s limit after checking 29 of its
-31 steps, so the full ``seq_order`` proof failed. In earlier runs at load
-averages between 9 and 14, with ``seq_order`` one task at a time, the tasks
-took 63 s, 202 s, 69 s, 402 s, 235 s, 101 s, 570 s and 501 s in the order of
-the table, and every task passed.
+The results below are those of the ``make formal`` run under `Time
+limits`_, which gives the time of every task. In an earlier run the largest
+process of ``credit_bound`` and ``resp_bound`` held 0.94 GB.
 
-``credit_bound`` and ``resp_bound`` ran two tasks at a time
-(``FORMAL_JOBS=2``) at load averages between 3.5 and 10, and their cover tasks
-took 142 s, 150 s and 173 s. Their largest process held 0.94 GB.
-
-=====================  =======================================================  ============================  ========  ======
-Proof                  Shows                                                    Engine and depth              Run time  Result
-=====================  =======================================================  ============================  ========  ======
-``axi_sub_handshake``  R and B on ``s_axi`` hold VALID and payload until        ``prove``: abc pdr,           72 s      pass
+=====================  =======================================================  ============================  ======
+Proof                  Shows                                                    Engine and depth              Result
+=====================  =======================================================  ============================  ======
+``axi_sub_handshake``  R and B on ``s_axi`` hold VALID and payload until        ``prove``: abc pdr,           pass
                        READY. B comes only for a write whose WLAST was          unbounded
                        accepted. W is accepted only after its AW, and the
                        write table never exceeds ``MaxOutstanding``.
-                       R comes only for an outstanding read, with RLAST         ``rlast``: smtbmc             167 s     pass
+                       R comes only for an outstanding read, with RLAST         ``rlast``: smtbmc             pass
                        exactly on its last beat.                                bitwuzla, depth 13
-``axi_mgr_handshake``  AW, W and AR on ``m_axi`` hold VALID and payload until   ``prove``: abc pdr,           46 s      pass
+``axi_mgr_handshake``  AW, W and AR on ``m_axi`` hold VALID and payload until   ``prove``: abc pdr,           pass
                        READY. No W beat is presented before the AW of its       unbounded
                        burst.
-                       WLAST is exactly on beat ``len+1``.                      ``wlast``: smtbmc             326 s     pass
+                       WLAST is exactly on beat ``len+1``.                      ``wlast``: smtbmc             pass
                                                                                 bitwuzla, depth 20
-``seq_order``          Every DATA flit that ``bry_replay`` takes is released    ``prove``: smtbmc bitwuzla,   351 s     pass
+``seq_order``          Every DATA flit that ``bry_replay`` takes is released    ``prove``: smtbmc bitwuzla,   pass
                        by the far ``bry_reorder`` exactly once, in order and    k-induction depth 10,
                        with its own payload, and the helper invariants hold.    unbounded, reorder depth 4
-                                                                                ``prove_drop``: smtbmc        136 s     pass
+                                                                                ``prove_drop``: smtbmc        pass
                                                                                 bitwuzla, k-induction depth
                                                                                 10, unbounded, reorder
                                                                                 depth 2
-                       The same to a bounded depth.                             ``bmc``: abc bmc3, depth 31,  603 s     timeout
+                       The same to a bounded depth.                             ``bmc``: abc bmc3, depth 31,  pass
                                                                                 reorder depth 4
-                                                                                ``bmc_drop``: abc bmc3,       595 s     pass
+                                                                                ``bmc_drop``: abc bmc3,       pass
                                                                                 depth 31, reorder depth 2
-``credit_bound``       For every channel and direction the sender's credits     ``induct``: smtbmc            63 s      pass
+``credit_bound``       For every channel and direction the sender's credits     ``induct``: smtbmc            pass
                        in use never exceed the far pool, and the far buffer     bitwuzla, k-induction depth
                        never holds more than the sender counts in use,          4, unbounded
                        provided no buffer receives more than was sent.
-                       ``bry_unpack`` finds exactly the messages that           ``frame``: abc bmc3,          325 s     pass
+                       ``bry_unpack`` finds exactly the messages that           ``frame``: abc bmc3,          pass
                        ``bry_pack`` built and pushes no more than was sent.     depth 14
-``resp_bound``         On a clean channel, while any response waits between     ``bmc``: abc bmc3, depth 44   369 s     pass
+``resp_bound``         On a clean channel, while any response waits between     ``bmc``: abc bmc3, depth 44   pass
                        the far staging and the near ``bry_axi_sub``, one
                        leaves the near buffer at least every 33 cycles.
-                       A lagging returned credit count moves at least every     ``return``: abc bmc3,         94 s      pass
+                       A lagging returned credit count moves at least every     ``return``: abc bmc3,         pass
                        13 cycles.                                               depth 44
-=====================  =======================================================  ============================  ========  ======
+=====================  =======================================================  ============================  ======
 
 Every proof also has cover tasks that must reach each antecedent of its
 properties. A cover that is not reached fails the proof, so a vacuous proof
@@ -131,48 +192,62 @@ task that fails, times out or stays undecided, fails it.
 
 CI runs ``axi_mgr_handshake`` and ``axi_sub_handshake`` whole, and
 ``seq_order`` with its ``bmc`` and ``bmc_drop`` tasks at depth 24 in place of
-31, because at depth 31 they run close to or past their 600 s limit on a
-loaded machine (see `Bounded tasks`_). Depth 24 still spans step 23, at which
-``cover_drop`` reaches the delivery of a dropped flit. The unbounded
+31, to keep the step short. At depth 31 they need 442 s and 382 s of
+processor time, and at depth 24 they needed 100 s and 61 s in the run below.
+Depth 24 still spans step 23, at which ``cover_drop`` reaches the delivery of
+a dropped flit. The unbounded
 ``prove`` and ``prove_drop`` tasks run in CI unchanged, and ``make formal
 PROOF=seq_order`` keeps depth 31. ``credit_bound`` and ``resp_bound`` run
-whole. They joined the list after the runs in the table below, and their
-time within the step is that of the CI run.
+whole.
 
-The table gives four runs of the step alone, each in a job pool of eight
-slots as ``.ci/run`` makes it, on the 8-core machine shared with other
-builds. The first two ran four tasks at a time. The second failed, because
-``prove`` of ``seq_order`` timed out, and the step now runs three at a time.
+Inside the pool of ``.ci/run``, ``run.sh`` hands back the slot of the step
+and takes one slot for each task while sby runs it. The time limit of a task
+starts only once it holds its slot. The pool has one slot per core, so on a
+machine with two cores at most two tasks of the step run at once, or one
+beside another CI job, whatever ``FORMAL_JOBS`` says.
 
-===============================  ==========================  ======  =============  ==============  ============  ============
-Task                             Engine and depth            Limit   Run 1          Run 2           Run 3         Run 4
-                                                                     4 at a time,   4 at a time,    3 at a time,  3 at a time,
-                                                                     load 12 to 23  load 10 to 15   load 6 to 18  load 5 to 14
-===============================  ==========================  ======  =============  ==============  ============  ============
-``axi_mgr_handshake`` ``prove``  abc pdr, unbounded          1500 s  97 s           84 s            70 s          28 s
-``axi_mgr_handshake`` ``wlast``  smtbmc bitwuzla, depth 20   1500 s  648 s          786 s           498 s         324 s
-``axi_mgr_handshake`` ``cover``  smtbmc yices, depth 24      1500 s  38 s           41 s            41 s          18 s
-``seq_order`` ``prove``          smtbmc bitwuzla, unbounded  600 s   556 s          603 s, timeout  362 s         234 s
-``seq_order`` ``prove_drop``     smtbmc bitwuzla, unbounded  600 s   224 s          230 s           170 s         89 s
-``seq_order`` ``bmc``            abc bmc3, depth 24          600 s   305 s          316 s           148 s         115 s
-``seq_order`` ``bmc_drop``       abc bmc3, depth 24          600 s   208 s          244 s           99 s          79 s
-``seq_order`` ``cover``          smtbmc yices, depth 28      600 s   16 s           17 s            14 s          10 s
-``seq_order`` ``cover_drop``     smtbmc yices, depth 28      600 s   26 s           28 s            19 s          14 s
-``axi_sub_handshake`` ``prove``  abc pdr, unbounded          1500 s  86 s           98 s            50 s          46 s
-``axi_sub_handshake`` ``rlast``  smtbmc bitwuzla, depth 13   1500 s  194 s          281 s           171 s         171 s
-``axi_sub_handshake`` ``cover``  smtbmc yices, depth 24      1500 s  24 s           45 s            18 s          16 s
-The whole step                                                       665 s, pass    797 s, fail     658 s, pass   482 s, pass
-===============================  ==========================  ======  =============  ==============  ============  ============
-
-``prove`` of ``seq_order`` is the task closest to its limit. It needs about
-230 s of processor time, and alone it took 229 s at a load average near 15.
 The kernel shares the processors between the login sessions that have work
 (``sched_autogroup_enabled`` is 1), and every task of the step runs in one
 session, so the tasks divide that session's part of the machine between
-them. With the builds of other sessions on the machine, the task took 234 s
-to 603 s in the step. On a machine that runs only CI, the pool keeps one job
-per core and the task should take close to its 229 s, but this has not been
-measured.
+them. With the builds of other sessions on the machine, a task can take
+several times its processor time, and the limits allow three times.
+
+The table gives one run of the step alone, with the limits it ran with, which
+were raised afterwards for three tasks (see `Time limits`_). It was started in
+a job pool of six slots as ``.ci/run`` makes it under ``taskset -c
+0-5``, on the 8-core machine shared with other builds. The load column gives
+the range of the one-minute load average, sampled every 15 s, while the task
+ran.
+
+================================  ==========================  ======  =========  ==============  ========  ======
+Task                              Engine and depth            Limit   Wall time  Processor time  Load      Result
+================================  ==========================  ======  =========  ==============  ========  ======
+``axi_mgr_handshake`` ``prove``   abc pdr, unbounded          60 s    31 s       15 s            11 to 12  pass
+``axi_mgr_handshake`` ``wlast``   smtbmc bitwuzla, depth 20   720 s   360 s      229 s           11 to 14  pass
+``axi_mgr_handshake`` ``cover``   smtbmc yices, depth 24      60 s    13 s       8 s             11        pass
+``seq_order`` ``prove``           smtbmc bitwuzla, unbounded  480 s   235 s      158 s           11 to 12  pass
+``seq_order`` ``prove_drop``      smtbmc bitwuzla, unbounded  300 s   102 s      82 s            11 to 12  pass
+``seq_order`` ``bmc``             abc bmc3, depth 24          1380 s  169 s      100 s           11 to 12  pass
+``seq_order`` ``bmc_drop``        abc bmc3, depth 24          1200 s  101 s      61 s            12 to 14  pass
+``seq_order`` ``cover``           smtbmc yices, depth 28      60 s    9 s        5 s             13        pass
+``seq_order`` ``cover_drop``      smtbmc yices, depth 28      60 s    14 s       9 s             13        pass
+``axi_sub_handshake`` ``prove``   abc pdr, unbounded          120 s   44 s       30 s            13 to 14  pass
+``axi_sub_handshake`` ``rlast``   smtbmc bitwuzla, depth 13   360 s   261 s      122 s           13 to 16  pass
+``axi_sub_handshake`` ``cover``   smtbmc yices, depth 24      60 s    16 s       9 s             13        pass
+``credit_bound`` ``induct``       smtbmc bitwuzla, unbounded  180 s   90 s       55 s            13 to 14  pass
+``credit_bound`` ``cover``        smtbmc yices, depth 20      300 s   171 s      109 s           13 to 16  pass
+``credit_bound`` ``frame``        abc bmc3, depth 14          1020 s  517 s      290 s           14 to 19  pass
+``credit_bound`` ``frame_cover``  smtbmc yices, depth 14      420 s   189 s      132 s           14 to 16  pass
+``resp_bound`` ``bmc``            abc bmc3, depth 44          1020 s  522 s      317 s           13 to 19  pass
+``resp_bound`` ``return``         abc bmc3, depth 44          540 s   307 s      167 s           14 to 19  pass
+``resp_bound`` ``cover``          smtbmc yices, depth 30      300 s   144 s      113 s           14 to 19  pass
+The whole step                                                        1133 s                               pass
+================================  ==========================  ======  =========  ==============  ========  ======
+
+Earlier runs of the step, with limits of 600 s for ``seq_order`` and 1,500 s
+for the unit proofs, took 482 s to 797 s at load averages between 5 and 23.
+One of them failed, because ``prove`` of ``seq_order`` reached its limit at
+603 s.
 
 Sequencing proof
 ----------------
@@ -305,10 +380,8 @@ time at load averages between 18 and 21 they took 351 s and 136 s. A separate
 sby run of ``prove`` took 273 s at a load average near 12, beside the same
 task with an induction length of 11 (283 s) and with smtbmc and boolector
 (stopped unfinished after 352 s), so neither change replaces the present
-setting. Each task has a
-``timeout`` of 600 s, the ten minutes given to one proof task. The solver
-makes the difference, and the helper invariants are unchanged: earlier runs
-of the same induction with yices took 1,529 s to 1,640 s for ``prove`` and
+setting. The solver makes the difference, and the helper invariants are
+unchanged: earlier runs of the same induction with yices took 1,529 s to 1,640 s for ``prove`` and
 490 s for ``prove_drop``. With bitwuzla at depth 7 the induction fails within 30 s on
 ``a_inv_cum_received``, the counterexample described above.
 
@@ -329,14 +402,8 @@ helper invariants as well. ``bmc_drop`` runs at reorder depth 2. With a window o
 three cycles (an estimate from the pipeline stages, not a measurement), so
 depth 31 covers about 10 flits and a loss with its resend, but not a wrap of
 the 16 sequence numbers. Solver time roughly doubles per step from step 26.
-In ``make formal PROOF=seq_order``, one task at a time at a load average
-between 10 and 13, they took 570 s and 501 s, close to their 600 s limit.
-Three tasks at a time at load averages between 17 and 21, ``bmc`` timed out
-at 603 s after checking 29 of its 31 steps, and ``bmc_drop`` passed in 595 s.
-In a further run of the same six tasks, three at a time at load averages
-between 8 and 12, ``bmc`` timed out again at 601 s (``prove`` took 395 s),
-and that run was stopped before ``bmc_drop`` ended.
-CI therefore runs both at depth 24 (see `Proofs in CI`_).
+They are the longest tasks of the proofs, with 442 s and 382 s of processor
+time (see `Time limits`_). CI runs both at depth 24 (see `Proofs in CI`_).
 The other engines were slower on ``bmc``: smtbmc with bitwuzla took 801 s,
 and smtbmc with yices was stopped at step 22 after 8 minutes, so the bounded
 tasks stay on abc bmc3.
@@ -419,7 +486,9 @@ consequence of framing in every top-level test.
 The ``frame`` task proves these assertions with abc bmc3 to depth 14. By then
 three flits have reached the parser, a message has run into the next flit
 (``c_carry``, step 11) and every channel has been pushed (step 11). The solver time triples
-with every step from step 11, so a deeper bound does not fit in ten minutes.
+with every step from step 11, so depth 15 would need about 1,000 s of
+processor time and could not be given a limit of three times that within 30
+minutes.
 
 What the credit proof cuts, and why the property still holds for the real
 units:

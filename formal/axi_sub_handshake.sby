@@ -10,7 +10,7 @@ rlast: depth 13
 cover: mode cover
 cover: depth 24
 prove: timeout 120
-rlast: timeout 360
+rlast: timeout 420
 cover: timeout 60
 
 [engines]

@@ -12,7 +12,7 @@ cover: mode cover
 cover: depth 30
 bmc: timeout 1020
 return: timeout 540
-cover: timeout 300
+cover: timeout 360
 
 [engines]
 bmc: abc bmc3
