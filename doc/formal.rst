@@ -192,7 +192,7 @@ task that fails, times out or stays undecided, fails it.
 
 CI runs ``axi_mgr_handshake`` and ``axi_sub_handshake`` whole, and
 ``seq_order`` with its ``bmc`` and ``bmc_drop`` tasks at depth 24 in place of
-31, to keep the step short. At depth 31 they need 442 s and 382 s of
+31, to keep the step short. At depth 31 they need up to 442 s and 382 s of
 processor time, and at depth 24 they needed 100 s and 61 s in the run below.
 Depth 24 still spans step 23, at which ``cover_drop`` reaches the delivery of
 a dropped flit. The unbounded
@@ -402,8 +402,8 @@ helper invariants as well. ``bmc_drop`` runs at reorder depth 2. With a window o
 three cycles (an estimate from the pipeline stages, not a measurement), so
 depth 31 covers about 10 flits and a loss with its resend, but not a wrap of
 the 16 sequence numbers. Solver time roughly doubles per step from step 26.
-They are the longest tasks of the proofs, with 442 s and 382 s of processor
-time (see `Time limits`_). CI runs both at depth 24 (see `Proofs in CI`_).
+They are the longest tasks of the proofs, with up to 442 s and 382 s of
+processor time (see `Time limits`_). CI runs both at depth 24 (see `Proofs in CI`_).
 The other engines were slower on ``bmc``: smtbmc with bitwuzla took 801 s,
 and smtbmc with yices was stopped at step 22 after 8 minutes, so the bounded
 tasks stay on abc bmc3.
