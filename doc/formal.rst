@@ -112,6 +112,12 @@ between 14 and 20. Its tasks took 222 s, 117 s, 499 s, 396 s, 11 s and 16 s in
 the order of the table, with 143 s, 84 s, 359 s, 295 s, 7 s and 11 s of
 processor time.
 
+The mutant equivalence proofs (``make formal PROOF=m21_eq`` and
+``PROOF=m25_eq``) run under eqy, two jobs at a time, with a single limit of
+1,800 s for the whole proof (``EQY_LIMIT`` in ``formal/mutant_eq/run.sh``). At
+one-minute load averages between 15 and 18 they passed in 195 s and 237 s,
+with 316 s and 409 s of processor time.
+
 On a loaded machine a task gets less than a whole core, and its wall time
 grows with the load. In this run the wall time was 1.7 to 3.1 times the
 processor time, and in the CI run 1.2 to 2.1 times at similar load averages. ``bmc`` and ``bmc_drop`` of ``seq_order`` and ``frame`` of
