@@ -63,8 +63,7 @@ at a smaller depth keeps the limit of its full depth.
 A limit is three times the largest processor time of the task at its full
 depth in the runs below, rounded up to a whole minute, with at least 60 s and
 at most 1,800 s. The processor time stands in for the run time on an idle
-machine, which the shared machine does not offer.
-It is the user and system time of sby and of every program that sby starts
+machine, which the shared machine does not offer. It is the user and system time of sby and of every program that sby starts
 (Yosys, yosys-smtbmc, the SMT solver and yosys-abc). These run one after
 another, each on one thread. A k-induction task runs its base case beside its
 induction step, but the base case ends within seconds. The floor of 60 s
@@ -101,14 +100,25 @@ Task                              Engine and depth            Wall time  Process
 ``resp_bound`` ``cover``          smtbmc yices, depth 30      184 s      91 s            16.78  360 s   pass
 ================================  ==========================  =========  ==============  =====  ======  ======
 
+On a loaded machine a task gets less than a whole core, and its wall time
+grows with the load. In the run of the table the wall time was 1.7 to 3.1
+times the processor time. ``bmc`` and ``bmc_drop`` of ``seq_order`` and ``frame`` of
+``credit_bound`` ended 16 s, 34 s and 33 s short of the limits set from them,
+so at a load average near 17 or above, three tasks at a time, they can time
+out. The load average alone does not set the slowdown. In the CI run and the
+``seq_order`` run below it was 1.2 to 2.1 times at similar load averages.
+Fewer tasks at a time (``FORMAL_JOBS=1`` or ``2``) give each task a larger
+share of the machine, as explained under `Proofs in CI`_.
+
 The processor time of a task changes from run to run by up to a quarter.
-``cover`` of ``resp_bound`` needed 91 s here and 113 s in the CI run. The CI
+``cover`` of ``resp_bound`` needed 91 s in the run of the table and 113 s in
+the CI run. The CI
 run set the limits of ``rlast`` of ``axi_sub_handshake`` and of the ``cover``
 tasks of ``credit_bound`` and ``resp_bound``.
 
-A run of ``make formal PROOF=seq_order`` with these limits, three tasks at a
-time under ``taskset -c 0-5``, passed in 8 minutes at one-minute load averages
-between 14 and 20. Its tasks took 222 s, 117 s, 499 s, 396 s, 11 s and 16 s in
+A later run of ``make formal PROOF=seq_order`` with these limits, three
+tasks at a time under ``taskset -c 0-5``, passed in 8 minutes at one-minute
+load averages between 14 and 20. Its tasks took 222 s, 117 s, 499 s, 396 s, 11 s and 16 s in
 the order of the table, with 143 s, 84 s, 359 s, 295 s, 7 s and 11 s of
 processor time.
 
@@ -117,14 +127,6 @@ The mutant equivalence proofs (``make formal PROOF=m21_eq`` and
 1,800 s for the whole proof (``EQY_LIMIT`` in ``formal/mutant_eq/run.sh``). At
 one-minute load averages between 15 and 18 they passed in 195 s and 237 s,
 with 316 s and 409 s of processor time.
-
-On a loaded machine a task gets less than a whole core, and its wall time
-grows with the load. In this run the wall time was 1.7 to 3.1 times the
-processor time, and in the CI run 1.2 to 2.1 times at similar load averages. ``bmc`` and ``bmc_drop`` of ``seq_order`` and ``frame`` of
-``credit_bound`` ended 16 s, 34 s and 33 s short of the limits set from them,
-so at a load average near 17 or above, three tasks at a time, they can time
-out. Fewer tasks at a time (``FORMAL_JOBS=1`` or ``2``) give each task a
-larger share of the machine, as explained under `Proofs in CI`_.
 
 Proofs
 ------
