@@ -63,11 +63,12 @@ at a smaller depth keeps the limit of its full depth.
 A limit is three times the largest processor time of the task at its full
 depth in the runs below, rounded up to a whole minute, with at least 60 s and
 at most 1,800 s. The processor time stands in for the run time on an idle
-machine, which the shared machine does not offer. It is the user and system time of sby and of every program that sby starts
-(Yosys, yosys-smtbmc, the SMT solver and yosys-abc). These run one after
-another, each on one thread. A k-induction task runs its base case beside its
-induction step, but the base case ends within seconds. The floor of 60 s
-keeps the cover tasks, which need 5 s to 15 s, clear of start-up delays.
+machine, which the shared machine does not offer. It is the user and system
+time of sby and of every program that sby starts (Yosys, yosys-smtbmc, the SMT
+solver and yosys-abc). These run one after another, each on one thread. A
+k-induction task runs its base case beside its induction step, but the base
+case ends within seconds. The floor of 60 s keeps the cover tasks, which need
+5 s to 15 s, clear of start-up delays.
 
 The table gives one run of ``make formal`` (all five proofs, three tasks at a
 time, under ``taskset -c 0-5``) on the present RTL, on the 8-core machine
@@ -102,13 +103,13 @@ Task                              Engine and depth            Wall time  Process
 
 On a loaded machine a task gets less than a whole core, and its wall time
 grows with the load. In the run of the table the wall time was 1.7 to 3.1
-times the processor time. ``bmc`` and ``bmc_drop`` of ``seq_order`` and ``frame`` of
-``credit_bound`` ended 16 s, 34 s and 33 s short of the limits set from them,
-so at a load average near 17 or above, three tasks at a time, they can time
-out. The load average alone does not set the slowdown. In the CI run and the
-``seq_order`` run below it was 1.2 to 2.1 times at similar load averages.
-Fewer tasks at a time (``FORMAL_JOBS=1`` or ``2``) give each task a larger
-share of the machine, as explained under `Proofs in CI`_.
+times the processor time. ``bmc`` and ``bmc_drop`` of ``seq_order`` and
+``frame`` of ``credit_bound`` ended 16 s, 34 s and 33 s short of the limits
+set from them, so at a load average near 17 or above, three tasks at a time,
+they can time out. The load average alone does not set the slowdown. In the CI
+run and the ``seq_order`` run below it was 1.2 to 2.1 times at similar load
+averages. Fewer tasks at a time (``FORMAL_JOBS=1`` or ``2``) give each task a
+larger share of the machine, as explained under `Proofs in CI`_.
 
 The processor time of a task changes from run to run by up to a quarter.
 ``cover`` of ``resp_bound`` needed 91 s in the run of the table and 113 s in
@@ -116,11 +117,11 @@ the CI run. The CI
 run set the limits of ``rlast`` of ``axi_sub_handshake`` and of the ``cover``
 tasks of ``credit_bound`` and ``resp_bound``.
 
-A later run of ``make formal PROOF=seq_order`` with these limits, three
-tasks at a time under ``taskset -c 0-5``, passed in 8 minutes at one-minute
-load averages between 14 and 20. Its tasks took 222 s, 117 s, 499 s, 396 s, 11 s and 16 s in
-the order of the table, with 143 s, 84 s, 359 s, 295 s, 7 s and 11 s of
-processor time.
+A later run of ``make formal PROOF=seq_order`` with these limits, three tasks
+at a time under ``taskset -c 0-5``, passed in 8 minutes at one-minute load
+averages between 14 and 20. Its tasks took 222 s, 117 s, 499 s, 396 s, 11 s
+and 16 s in the order of the table, with 143 s, 84 s, 359 s, 295 s, 7 s and
+11 s of processor time.
 
 The mutant equivalence proofs (``make formal PROOF=m21_eq`` and
 ``PROOF=m25_eq``) run under eqy, two jobs at a time, with a single limit of
@@ -405,16 +406,16 @@ Bounded tasks
 ~~~~~~~~~~~~~
 
 The bounded tasks reach depth 31, that is 31 cycles after reset, and check the
-helper invariants as well. ``bmc_drop`` runs at reorder depth 2. With a window of
-4 flits and the harness round trip, the sender moves roughly one flit every
+helper invariants as well. ``bmc_drop`` runs at reorder depth 2. With a window
+of 4 flits and the harness round trip, the sender moves roughly one flit every
 three cycles (an estimate from the pipeline stages, not a measurement), so
 depth 31 covers about 10 flits and a loss with its resend, but not a wrap of
 the 16 sequence numbers. Solver time roughly doubles per step from step 26.
 They are the longest tasks of the proofs, with up to 442 s and 382 s of
-processor time (see `Time limits`_). CI runs both at depth 24 (see `Proofs in CI`_).
-The other engines were slower on ``bmc``: smtbmc with bitwuzla took 801 s,
-and smtbmc with yices was stopped at step 22 after 8 minutes, so the bounded
-tasks stay on abc bmc3.
+processor time (see `Time limits`_). CI runs both at depth 24 (see `Proofs in
+CI`_). The other engines were slower on ``bmc``: smtbmc with bitwuzla took
+801 s, and smtbmc with yices was stopped at step 22 after 8 minutes, so the
+bounded tasks stay on abc bmc3.
 
 Credit proof
 ------------
@@ -493,10 +494,10 @@ consequence of framing in every top-level test.
 
 The ``frame`` task proves these assertions with abc bmc3 to depth 14. By then
 three flits have reached the parser, a message has run into the next flit
-(``c_carry``, step 11) and every channel has been pushed (step 11). The solver time triples
-with every step from step 11, so depth 15 would need about 1,000 s of
-processor time and could not be given a limit of three times that within 30
-minutes.
+(``c_carry``, step 11) and every channel has been pushed (step 11). The solver
+time triples with every step from step 11, so depth 15 would need about
+1,000 s of processor time and could not be given a limit of three times that
+within 30 minutes.
 
 What the credit proof cuts, and why the property still holds for the real
 units:
