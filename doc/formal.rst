@@ -74,7 +74,7 @@ The table gives one run of ``make formal`` (all five proofs, three tasks at a
 time, under ``taskset -c 0-5``) on the present RTL, on the 8-core machine
 shared with other builds and a layout run. The load average is the one-minute
 figure when the task ended. Every task ran with a limit of 1,800 s, and the
-limits in the table were set from this run and the CI run under `Proofs in
+limits in the table were set from this run and the CI runs under `Proofs in
 CI`_ afterwards. The run took 41 minutes, and every task passed.
 
 ================================  ==========================  =========  ==============  =====  ======  ======
@@ -84,7 +84,7 @@ Task                              Engine and depth            Wall time  Process
 ``axi_sub_handshake`` ``rlast``   smtbmc bitwuzla, depth 13   215 s      113 s           14.46  420 s   pass
 ``axi_sub_handshake`` ``cover``   smtbmc yices, depth 24      22 s       13 s            7.47   60 s    pass
 ``axi_mgr_handshake`` ``prove``   abc pdr, unbounded          30 s       18 s            8.69   60 s    pass
-``axi_mgr_handshake`` ``wlast``   smtbmc bitwuzla, depth 20   564 s      237 s           19.08  720 s   pass
+``axi_mgr_handshake`` ``wlast``   smtbmc bitwuzla, depth 20   564 s      237 s           19.08  780 s   pass
 ``axi_mgr_handshake`` ``cover``   smtbmc yices, depth 24      16 s       9 s             9.81   60 s    pass
 ``seq_order`` ``prove``           smtbmc bitwuzla, unbounded  284 s      142 s           17.24  480 s   pass
 ``seq_order`` ``prove_drop``      smtbmc bitwuzla, unbounded  213 s      89 s            18.71  300 s   pass
@@ -95,7 +95,7 @@ Task                              Engine and depth            Wall time  Process
 ``credit_bound`` ``induct``       smtbmc bitwuzla, unbounded  111 s      52 s            19.03  180 s   pass
 ``credit_bound`` ``cover``        smtbmc yices, depth 20      168 s      87 s            17.24  360 s   pass
 ``credit_bound`` ``frame``        abc bmc3, depth 14          987 s      331 s           16.38  1020 s  pass
-``credit_bound`` ``frame_cover``  smtbmc yices, depth 14      218 s      121 s           16.27  420 s   pass
+``credit_bound`` ``frame_cover``  smtbmc yices, depth 14      218 s      121 s           16.27  480 s   pass
 ``resp_bound`` ``bmc``            abc bmc3, depth 44          608 s      324 s           12.10  1020 s  pass
 ``resp_bound`` ``return``         abc bmc3, depth 44          383 s      171 s           13.64  540 s   pass
 ``resp_bound`` ``cover``          smtbmc yices, depth 30      184 s      91 s            16.78  360 s   pass
@@ -107,15 +107,15 @@ times the processor time. ``bmc`` and ``bmc_drop`` of ``seq_order`` and
 ``frame`` of ``credit_bound`` ended 16 s, 34 s and 33 s short of the limits
 set from them, so at a load average near 17 or above, three tasks at a time,
 they can time out. The load average alone does not set the slowdown. In the CI
-run and the ``seq_order`` run below it was 1.2 to 2.1 times at similar load
+runs and the ``seq_order`` run below it was 1.1 to 2.1 times at similar load
 averages. Fewer tasks at a time (``FORMAL_JOBS=1`` or ``2``) give each task a
 larger share of the machine, as explained under `Proofs in CI`_.
 
 The processor time of a task changes from run to run by up to a quarter.
 ``cover`` of ``resp_bound`` needed 91 s in the run of the table and 113 s in
-the CI run. The CI
-run set the limits of ``rlast`` of ``axi_sub_handshake`` and of the ``cover``
-tasks of ``credit_bound`` and ``resp_bound``.
+the first CI run. The CI runs set the limits of ``rlast`` and ``wlast``, of
+``frame_cover`` and of the ``cover`` tasks of ``credit_bound`` and
+``resp_bound``.
 
 A later run of ``make formal PROOF=seq_order`` with these limits, three tasks
 at a time under ``taskset -c 0-5``, passed in 8 minutes at one-minute load
@@ -202,7 +202,7 @@ task that fails, times out or stays undecided, fails it.
 CI runs ``axi_mgr_handshake`` and ``axi_sub_handshake`` whole, and
 ``seq_order`` with its ``bmc`` and ``bmc_drop`` tasks at depth 24 in place of
 31, to keep the step short. At depth 31 they need up to 442 s and 382 s of
-processor time, and at depth 24 they needed 100 s and 61 s in the run below.
+processor time, and at depth 24 they needed 61 s to 100 s in the runs below.
 Depth 24 still spans step 23, at which ``cover_drop`` reaches the delivery of
 a dropped flit. The unbounded
 ``prove`` and ``prove_drop`` tasks run in CI unchanged, and ``make formal
@@ -221,37 +221,40 @@ session, so the tasks divide that session's part of the machine between
 them. With the builds of other sessions on the machine, a task can take
 several times its processor time, and the limits allow three times.
 
-The table gives one run of the step alone, with the limits it ran with, which
-were raised afterwards for three tasks (see `Time limits`_). It was started in
-a job pool of six slots as ``.ci/run`` makes it under ``taskset -c
-0-5``, on the 8-core machine shared with other builds. The load column gives
-the range of the one-minute load average, sampled every 15 s, while the task
-ran.
+The table gives two runs of the step alone, each started in a job pool of six
+slots as ``.ci/run`` makes it under ``taskset -c 0-5``, on the 8-core machine
+shared with other builds. The one-minute load average, sampled every 15 s,
+lay between 11 and 19 in run 1 and between 12 and 20 in run 2. The limit
+column gives the present limits. Run 1 ran with 60 s less for ``rlast`` and
+for the ``cover`` tasks of ``credit_bound`` and ``resp_bound``, and run 2 with
+60 s less for ``wlast`` and ``frame_cover``, until the processor times of each
+run raised them.
 
-================================  ==========================  ======  =========  ==============  ========  ======
-Task                              Engine and depth            Limit   Wall time  Processor time  Load      Result
-================================  ==========================  ======  =========  ==============  ========  ======
-``axi_mgr_handshake`` ``prove``   abc pdr, unbounded          60 s    31 s       15 s            11 to 12  pass
-``axi_mgr_handshake`` ``wlast``   smtbmc bitwuzla, depth 20   720 s   360 s      229 s           11 to 14  pass
-``axi_mgr_handshake`` ``cover``   smtbmc yices, depth 24      60 s    13 s       8 s             11        pass
-``seq_order`` ``prove``           smtbmc bitwuzla, unbounded  480 s   235 s      158 s           11 to 12  pass
-``seq_order`` ``prove_drop``      smtbmc bitwuzla, unbounded  300 s   102 s      82 s            11 to 12  pass
-``seq_order`` ``bmc``             abc bmc3, depth 24          1380 s  169 s      100 s           11 to 12  pass
-``seq_order`` ``bmc_drop``        abc bmc3, depth 24          1200 s  101 s      61 s            12 to 14  pass
-``seq_order`` ``cover``           smtbmc yices, depth 28      60 s    9 s        5 s             13        pass
-``seq_order`` ``cover_drop``      smtbmc yices, depth 28      60 s    14 s       9 s             13        pass
-``axi_sub_handshake`` ``prove``   abc pdr, unbounded          120 s   44 s       30 s            13 to 14  pass
-``axi_sub_handshake`` ``rlast``   smtbmc bitwuzla, depth 13   360 s   261 s      122 s           13 to 16  pass
-``axi_sub_handshake`` ``cover``   smtbmc yices, depth 24      60 s    16 s       9 s             13        pass
-``credit_bound`` ``induct``       smtbmc bitwuzla, unbounded  180 s   90 s       55 s            13 to 14  pass
-``credit_bound`` ``cover``        smtbmc yices, depth 20      300 s   171 s      109 s           13 to 16  pass
-``credit_bound`` ``frame``        abc bmc3, depth 14          1020 s  517 s      290 s           14 to 19  pass
-``credit_bound`` ``frame_cover``  smtbmc yices, depth 14      420 s   189 s      132 s           14 to 16  pass
-``resp_bound`` ``bmc``            abc bmc3, depth 44          1020 s  522 s      317 s           13 to 19  pass
-``resp_bound`` ``return``         abc bmc3, depth 44          540 s   307 s      167 s           14 to 19  pass
-``resp_bound`` ``cover``          smtbmc yices, depth 30      300 s   144 s      113 s           14 to 19  pass
-The whole step                                                        1133 s                               pass
-================================  ==========================  ======  =========  ==============  ========  ======
+================================  ==========================  ======  ============  =========  ===========  =========
+Task                              Engine and depth            Limit   Run 1                    Run 2
+                                                                      Wall          Processor  Wall         Processor
+================================  ==========================  ======  ============  =========  ===========  =========
+``axi_mgr_handshake`` ``prove``   abc pdr, unbounded          60 s    31 s          15 s       30 s         19 s
+``axi_mgr_handshake`` ``wlast``   smtbmc bitwuzla, depth 20   780 s   360 s         229 s      342 s        241 s
+``axi_mgr_handshake`` ``cover``   smtbmc yices, depth 24      60 s    13 s          8 s        15 s         11 s
+``seq_order`` ``prove``           smtbmc bitwuzla, unbounded  480 s   235 s         158 s      217 s        156 s
+``seq_order`` ``prove_drop``      smtbmc bitwuzla, unbounded  300 s   102 s         82 s       126 s        92 s
+``seq_order`` ``bmc``             abc bmc3, depth 24          1380 s  169 s         100 s      119 s        91 s
+``seq_order`` ``bmc_drop``        abc bmc3, depth 24          1200 s  101 s         61 s       88 s         64 s
+``seq_order`` ``cover``           smtbmc yices, depth 28      60 s    9 s           5 s        8 s          7 s
+``seq_order`` ``cover_drop``      smtbmc yices, depth 28      60 s    14 s          9 s        15 s         12 s
+``axi_sub_handshake`` ``prove``   abc pdr, unbounded          120 s   44 s          30 s       47 s         33 s
+``axi_sub_handshake`` ``rlast``   smtbmc bitwuzla, depth 13   420 s   261 s         122 s      147 s        99 s
+``axi_sub_handshake`` ``cover``   smtbmc yices, depth 24      60 s    16 s          9 s        13 s         9 s
+``credit_bound`` ``induct``       smtbmc bitwuzla, unbounded  180 s   90 s          55 s       58 s         49 s
+``credit_bound`` ``cover``        smtbmc yices, depth 20      360 s   171 s         109 s      116 s        96 s
+``credit_bound`` ``frame``        abc bmc3, depth 14          1020 s  517 s         290 s      387 s        284 s
+``credit_bound`` ``frame_cover``  smtbmc yices, depth 14      480 s   189 s         132 s      170 s        142 s
+``resp_bound`` ``bmc``            abc bmc3, depth 44          1020 s  522 s         317 s      449 s        328 s
+``resp_bound`` ``return``         abc bmc3, depth 44          540 s   307 s         167 s      240 s        173 s
+``resp_bound`` ``cover``          smtbmc yices, depth 30      360 s   144 s         113 s      115 s        93 s
+The whole step                                                        1133 s, pass             922 s, pass
+================================  ==========================  ======  ============  =========  ===========  =========
 
 Earlier runs of the step, with limits of 600 s for ``seq_order`` and 1,500 s
 for the unit proofs, took 482 s to 797 s at load averages between 5 and 23.

@@ -10,7 +10,7 @@ wlast: depth 20
 cover: mode cover
 cover: depth 24
 prove: timeout 60
-wlast: timeout 720
+wlast: timeout 780
 cover: timeout 60
 
 [engines]

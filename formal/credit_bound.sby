@@ -16,7 +16,7 @@ frame_cover: depth 14
 induct: timeout 180
 cover: timeout 360
 frame: timeout 1020
-frame_cover: timeout 420
+frame_cover: timeout 480
 
 [engines]
 induct: smtbmc bitwuzla
