@@ -61,14 +61,15 @@ formal`` and the CI step use the same limits, and a bounded task that CI runs
 at a smaller depth keeps the limit of its full depth.
 
 A limit is three times the largest processor time of the task at its full
-depth in the runs below, rounded up to a whole minute, with at least 60 s and
+depth in the runs below, rounded up to a whole minute, with at least 300 s and
 at most 1,800 s. The processor time stands in for the run time on an idle
 machine, which the shared machine does not offer. It is the user and system
 time of sby and of every program that sby starts (Yosys, yosys-smtbmc, the SMT
 solver and yosys-abc). These run one after another, each on one thread. A
 k-induction task runs its base case beside its induction step, but the base
-case ends within seconds. The floor of 60 s keeps the cover tasks, which need
-5 s to 15 s, clear of start-up delays.
+case ends within seconds. The floor of 300 s keeps the short tasks, which need
+5 s to 55 s of processor time and up to 111 s of wall time, clear of start-up
+delays and of load.
 
 The table gives one run of ``make formal`` (all five proofs, three tasks at a
 time, under ``taskset -c 0-5``) on the present RTL, on the 8-core machine
@@ -80,19 +81,19 @@ CI`_ afterwards. The run took 41 minutes, and every task passed.
 ================================  ==========================  =========  ==============  =====  ======  ======
 Task                              Engine and depth            Wall time  Processor time  Load   Limit   Result
 ================================  ==========================  =========  ==============  =====  ======  ======
-``axi_sub_handshake`` ``prove``   abc pdr, unbounded          56 s       32 s            8.79   120 s   pass
+``axi_sub_handshake`` ``prove``   abc pdr, unbounded          56 s       32 s            8.79   300 s   pass
 ``axi_sub_handshake`` ``rlast``   smtbmc bitwuzla, depth 13   215 s      113 s           14.46  420 s   pass
-``axi_sub_handshake`` ``cover``   smtbmc yices, depth 24      22 s       13 s            7.47   60 s    pass
-``axi_mgr_handshake`` ``prove``   abc pdr, unbounded          30 s       18 s            8.69   60 s    pass
+``axi_sub_handshake`` ``cover``   smtbmc yices, depth 24      22 s       13 s            7.47   300 s   pass
+``axi_mgr_handshake`` ``prove``   abc pdr, unbounded          30 s       18 s            8.69   300 s   pass
 ``axi_mgr_handshake`` ``wlast``   smtbmc bitwuzla, depth 20   564 s      237 s           19.08  780 s   pass
-``axi_mgr_handshake`` ``cover``   smtbmc yices, depth 24      16 s       9 s             9.81   60 s    pass
+``axi_mgr_handshake`` ``cover``   smtbmc yices, depth 24      16 s       9 s             9.81   300 s   pass
 ``seq_order`` ``prove``           smtbmc bitwuzla, unbounded  284 s      142 s           17.24  480 s   pass
 ``seq_order`` ``prove_drop``      smtbmc bitwuzla, unbounded  213 s      89 s            18.71  300 s   pass
 ``seq_order`` ``bmc``             abc bmc3, depth 31          1364 s     442 s           16.11  1380 s  pass
 ``seq_order`` ``bmc_drop``        abc bmc3, depth 31          1166 s     382 s           16.94  1200 s  pass
-``seq_order`` ``cover``           smtbmc yices, depth 28      14 s       5 s             18.98  60 s    pass
-``seq_order`` ``cover_drop``      smtbmc yices, depth 28      26 s       10 s            19.05  60 s    pass
-``credit_bound`` ``induct``       smtbmc bitwuzla, unbounded  111 s      52 s            19.03  180 s   pass
+``seq_order`` ``cover``           smtbmc yices, depth 28      14 s       5 s             18.98  300 s   pass
+``seq_order`` ``cover_drop``      smtbmc yices, depth 28      26 s       10 s            19.05  300 s   pass
+``credit_bound`` ``induct``       smtbmc bitwuzla, unbounded  111 s      52 s            19.03  300 s   pass
 ``credit_bound`` ``cover``        smtbmc yices, depth 20      168 s      87 s            17.24  360 s   pass
 ``credit_bound`` ``frame``        abc bmc3, depth 14          987 s      331 s           16.38  1020 s  pass
 ``credit_bound`` ``frame_cover``  smtbmc yices, depth 14      218 s      121 s           16.27  480 s   pass
@@ -234,19 +235,19 @@ run raised them.
 Task                              Engine and depth            Limit   Run 1                    Run 2
                                                                       Wall          Processor  Wall         Processor
 ================================  ==========================  ======  ============  =========  ===========  =========
-``axi_mgr_handshake`` ``prove``   abc pdr, unbounded          60 s    31 s          15 s       30 s         19 s
+``axi_mgr_handshake`` ``prove``   abc pdr, unbounded          300 s   31 s          15 s       30 s         19 s
 ``axi_mgr_handshake`` ``wlast``   smtbmc bitwuzla, depth 20   780 s   360 s         229 s      342 s        241 s
-``axi_mgr_handshake`` ``cover``   smtbmc yices, depth 24      60 s    13 s          8 s        15 s         11 s
+``axi_mgr_handshake`` ``cover``   smtbmc yices, depth 24      300 s   13 s          8 s        15 s         11 s
 ``seq_order`` ``prove``           smtbmc bitwuzla, unbounded  480 s   235 s         158 s      217 s        156 s
 ``seq_order`` ``prove_drop``      smtbmc bitwuzla, unbounded  300 s   102 s         82 s       126 s        92 s
 ``seq_order`` ``bmc``             abc bmc3, depth 24          1380 s  169 s         100 s      119 s        91 s
 ``seq_order`` ``bmc_drop``        abc bmc3, depth 24          1200 s  101 s         61 s       88 s         64 s
-``seq_order`` ``cover``           smtbmc yices, depth 28      60 s    9 s           5 s        8 s          7 s
-``seq_order`` ``cover_drop``      smtbmc yices, depth 28      60 s    14 s          9 s        15 s         12 s
-``axi_sub_handshake`` ``prove``   abc pdr, unbounded          120 s   44 s          30 s       47 s         33 s
+``seq_order`` ``cover``           smtbmc yices, depth 28      300 s   9 s           5 s        8 s          7 s
+``seq_order`` ``cover_drop``      smtbmc yices, depth 28      300 s   14 s          9 s        15 s         12 s
+``axi_sub_handshake`` ``prove``   abc pdr, unbounded          300 s   44 s          30 s       47 s         33 s
 ``axi_sub_handshake`` ``rlast``   smtbmc bitwuzla, depth 13   420 s   261 s         122 s      147 s        99 s
-``axi_sub_handshake`` ``cover``   smtbmc yices, depth 24      60 s    16 s          9 s        13 s         9 s
-``credit_bound`` ``induct``       smtbmc bitwuzla, unbounded  180 s   90 s          55 s       58 s         49 s
+``axi_sub_handshake`` ``cover``   smtbmc yices, depth 24      300 s   16 s          9 s        13 s         9 s
+``credit_bound`` ``induct``       smtbmc bitwuzla, unbounded  300 s   90 s          55 s       58 s         49 s
 ``credit_bound`` ``cover``        smtbmc yices, depth 20      360 s   171 s         109 s      116 s        96 s
 ``credit_bound`` ``frame``        abc bmc3, depth 14          1020 s  517 s         290 s      387 s        284 s
 ``credit_bound`` ``frame_cover``  smtbmc yices, depth 14      480 s   189 s         132 s      170 s        142 s

@@ -9,9 +9,9 @@ wlast: mode bmc
 wlast: depth 20
 cover: mode cover
 cover: depth 24
-prove: timeout 60
+prove: timeout 300
 wlast: timeout 780
-cover: timeout 60
+cover: timeout 300
 
 [engines]
 prove: abc pdr

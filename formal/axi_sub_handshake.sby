@@ -9,9 +9,9 @@ rlast: mode bmc
 rlast: depth 13
 cover: mode cover
 cover: depth 24
-prove: timeout 120
+prove: timeout 300
 rlast: timeout 420
-cover: timeout 60
+cover: timeout 300
 
 [engines]
 prove: abc pdr

@@ -13,7 +13,7 @@ frame: mode bmc
 frame: depth 14
 frame_cover: mode cover
 frame_cover: depth 14
-induct: timeout 180
+induct: timeout 300
 cover: timeout 360
 frame: timeout 1020
 frame_cover: timeout 480

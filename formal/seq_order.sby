@@ -23,8 +23,8 @@ prove: timeout 480
 prove_drop: timeout 300
 bmc: timeout 1380
 bmc_drop: timeout 1200
-cover: timeout 60
-cover_drop: timeout 60
+cover: timeout 300
+cover_drop: timeout 300
 
 [engines]
 prove: smtbmc bitwuzla
