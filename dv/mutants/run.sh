@@ -64,8 +64,13 @@ run_against() {
   case "$name" in
     *_unit)
       seed=$(awk -v n="$name" '$1 == n {print $3; exit}' dv/tests/regress.list)
+      # A unit script that joins the job pool waits for slots inside it, so a wall-clock limit
+      # around it would count that wait. Such a script limits each of its runs once the run
+      # holds a slot, and is run here without an outer limit.
+      local limit=(timeout -k 30 "$test_limit")
+      grep -q pool_open "dv/unit/${name%_unit}/run.sh" && limit=()
       pool_take 1
-      RTL_DIR=$dir/rtl timeout -k 30 "$test_limit" bash "dv/unit/${name%_unit}/run.sh" \
+      RTL_DIR=$dir/rtl "${limit[@]}" bash "dv/unit/${name%_unit}/run.sh" \
         "$dir/unit" "${seed:-1}" > "$log" 2>&1
       status=$?
       pool_give 1
