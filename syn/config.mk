@@ -56,6 +56,12 @@ export GDS_ALLOW_EMPTY = fake.*
 # 3.9 ps at WC on a port path with no margin
 export HOLD_SLACK_MARGIN = 10
 
+# Repair slew and capacitance with a 10% margin at placement and after global
+# routing. Without it bry_protect_tx routed with three CRC pins 2% to 3% over
+# the slew limit at WC, which no step after detailed routing repairs.
+export SLEW_MARGIN = 10
+export CAP_MARGIN = 10
+
 export PLACE_DENSITY = 0.55
 
 # Size the die from the port pins where a 30% utilized die leaves fewer
