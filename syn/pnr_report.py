@@ -159,16 +159,19 @@ def main():
             continue
         slow, fast = row["slow"], row["fast"]
         worst = min(slow["ws_max"], slow["ws_min"], fast["ws_max"], fast["ws_min"])
-        verdict = "pass" if worst >= 0 and row["drc"] == 0 else "fail"
+        rules = slow["slew"] + slow["cap"] + fast["slew"] + fast["cap"]
+        verdict = "pass" if worst >= 0 and row["drc"] == 0 and rules == 0 else "fail"
         failed = failed or verdict == "fail"
         hours, rest = divmod(int(row["seconds"]), 3600)
-        print(f"| Layout of `{unit}` at 320 MHz | routed, no DRC, no negative slack at WC and BC "
+        print(f"| Layout of `{unit}` at 320 MHz | routed, no DRC, no negative slack, slew or "
+              f"capacitance violation at WC and BC "
               f"| {verdict}: routed ({row['nets']:,} nets), {row['drc']} DRC, "
               f"setup WNS {ps(slow['ws_max'])} TNS {ps(slow['tns_max'])} at WC, "
               f"{ps(fast['ws_max'])} at BC, hold {ps(slow['ws_min'])} at WC, "
               f"{ps(fast['ws_min'])} at BC (TNS {ps(slow['tns_min'])} and {ps(fast['tns_min'])}), "
               f"{row['cells']:,} cells and {row['macros']} macros, "
               f"{int(slow['slew'])} slew and {int(slow['cap'])} capacitance violations at WC, "
+              f"{int(fast['slew'])} and {int(fast['cap'])} at BC, "
               f"{hours} h {rest // 60:02d} min, peak {row['peak_kb'] / 1048576:.1f} GB "
               f"| `make pnr UNIT={unit}` |")
     print("pnr: fail" if failed else "pnr: pass")
