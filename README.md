@@ -92,9 +92,9 @@ are installed into `build/venv` by the Makefile.
 | `make formal PROOF=formal/ci.list` | The proofs that CI runs |
 | `make mutants` | The mutant rows of `dv/mutants/ci.list`, each on a copy of the RTL |
 | `make synth` | ASAP7 synthesis, setup timing at the slow corner and hold timing at the fast corner |
-| `make gls` | Gate-level simulation of the synthesized netlist in Icarus, outside CI |
+| `make gls` | Gate-level simulation of the synthesized netlist in Icarus, outside CI (about 11 GB of memory) |
 | `make pnr UNIT=bry_lsm` | Layout of one unit through the OpenROAD flow, outside CI |
-| `dv/sweep.sh build/tb LIST OUT` | Seed sweep of top-level tests from a job list, two at a time, with one result line per run |
+| `dv/sweep.sh build/tb LIST OUT` | Seed sweep of top-level tests from a job list such as `dv/tests/sweep.list`, two at a time, with one result line per run |
 
 ## Results
 
@@ -104,15 +104,16 @@ row says otherwise, the replay and reorder depths are the default 256.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| R data, 16-beat reads, one direction, 20,000 cycles | at least 104 B/cycle | 116.36 B/cycle | `make test TEST=rd_stream SEED=3` |
+| Error-free R data, 16-beat reads, one direction, 20,000 cycles | at least 104 B/cycle | 116.36 B/cycle | `make test TEST=rd_stream SEED=3` |
 | R plus W data, 50/50 mix, each direction | at least 96 B/cycle | 114.59 B/cycle each way | `make test TEST=mix_bidir SEED=1` |
 | `replay_storm`, share of the error-free figure | at least 97%, 0 lost, duplicated or reordered | 99.8% (116.18 B/cycle), 0, 0, 0 | `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100` |
-| `replay_storm`, further seeds | at least 97% | 99.9% at seed 12, 99.9% at seed 13, 0 lost, duplicated or reordered | `make test TEST=replay_storm SEED=12 FLIT_ERR=1000 BYTE_ERR=100`, `SEED=13` |
-| `replay_storm` at depths of 128 | at least 97% | 112.86 B/cycle at seed 11, 96.99%, just below 97% (a miss; the test prints 97.0%), 98.3% at seed 12, 99.0% at seed 13, 0 lost, duplicated or reordered; 96.2%, 98.2% and 99.0% before the resend-run and retrain changes of `bry_replay` | `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100 DEPTH=128`, seeds 12 and 13 |
-| `replay_storm` at a reorder depth of 128, replay depth 256 | at least 97% | 89.2% to 100.0% at seeds 14 to 20, below 97% at seeds 14, 15 and 20 (a miss), 0 lost, duplicated or reordered; before the resend-run and retrain changes of `bry_replay`, 92.4% to 99.0%, below 97% at five seeds | `dv/sweep.sh` with `replay_storm` seeds 14 to 20 on the `REORDER_DEPTH=128` simulator |
-| `replay_storm` with 4-beat reads | stated limit, no target | 94.2% (109.63 against 116.36 B/cycle) at seed 11; 85.6% to 92.5% at seeds 12 to 20 in the seed sweep, before the resend-run and retrain changes | `make test TEST=replay_storm_4beat SEED=11 FLIT_ERR=1000 BYTE_ERR=100`, `dv/sweep.sh` for seeds 12 to 20 |
-| Seed sweep, default depths | every run passes | measured before the resend-run and retrain changes of `bry_replay`, not repeated since: 212 of 212 runs pass with the resend check on: `rand_traffic` seeds 3 to 40 at three error rates, `mix_bidir` 2 to 10, `replay_storm` 14 to 30 (97.6% to 101.0%), `replay_storm_4beat` 12 to 20, and nine loss and retrain tests at seeds 2 to 8 | `dv/sweep.sh` |
-| Seed sweep on the present RTL | every run passes | 85 of 85 runs pass with each test's own checks: `retrain_during_replay` (resend-run check on), `retrain`, `one_side_retrain`, `link_fail_partial`, `full_resend_held`, `full_resend_overtake`, `resend_lost_in_run`, `train_fail`, `lost_flit` and `resend_corrupt` at seeds 2 to 8, `replay_storm` 14 to 20 (98.7% to 101.0%), `rand_traffic` 3 to 10 with errors | `dv/sweep.sh` |
+| `replay_storm`, further seeds | at least 97%, 0 lost, duplicated or reordered | 99.9% at seed 12, 99.9% at seed 13, 0 lost, duplicated or reordered | `make test TEST=replay_storm SEED=12 FLIT_ERR=1000 BYTE_ERR=100`, `SEED=13` |
+| Peak reorder occupancy under `replay_storm` | none stated, below the 256-flit reorder buffer | 106 to 189 flits at seeds 14 to 20, from the testbench's STATS line of the receiving instance | `dv/sweep.sh build/tb dv/tests/sweep.list OUT` |
+| `replay_storm` at depths of 128 | at least 97%, 0 lost, duplicated or reordered | 112.86 B/cycle at seed 11, 96.99%, just below 97% (a miss; the test prints 97.0%), 98.3% at seed 12, 99.0% at seed 13, 0 lost, duplicated or reordered; 96.2%, 98.2% and 99.0% before the resend-run and retrain changes of `bry_replay` | `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100 DEPTH=128`, seeds 12 and 13 |
+| `replay_storm` at a reorder depth of 128, replay depth 256 | at least 97%, 0 lost, duplicated or reordered | 89.2% to 100.0% at seeds 14 to 20, below 97% at seeds 14, 15 and 20 (a miss), 0 lost, duplicated or reordered; before the resend-run and retrain changes of `bry_replay`, 92.4% to 99.0%, below 97% at five seeds | `dv/sweep.sh` with `replay_storm` seeds 14 to 20 on the `REORDER_DEPTH=128` simulator; the job list of that sweep was not kept in the repository |
+| `replay_storm` with 4-beat reads | stated limit, no target | 94.2% (109.63 against 116.36 B/cycle) at seed 11; 85.6% to 92.5% at seeds 12 to 20 in the seed sweep, before the resend-run and retrain changes | `make test TEST=replay_storm_4beat SEED=11 FLIT_ERR=1000 BYTE_ERR=100`, `dv/sweep.sh` for seeds 12 to 20; the job list of that sweep was not kept in the repository |
+| Seed sweep, default depths | every run passes | measured before the resend-run and retrain changes of `bry_replay`, not repeated since: 212 of 212 runs pass with the resend check on: `rand_traffic` seeds 3 to 40 at three error rates, `mix_bidir` 2 to 10, `replay_storm` 14 to 30 (97.6% to 101.0%), `replay_storm_4beat` 12 to 20, and nine loss and retrain tests at seeds 2 to 8 | `dv/sweep.sh`; the job list of that sweep was not kept in the repository |
+| Seed sweep on the present RTL | every run passes | 85 of 85 runs pass with each test's own checks, on the testbench with the shared register map: `retrain_during_replay` (resend-run check on), `retrain`, `one_side_retrain`, `link_fail_partial`, `full_resend_held`, `full_resend_overtake`, `resend_lost_in_run`, `train_fail`, `lost_flit` and `resend_corrupt` at seeds 2 to 8, `replay_storm` 14 to 20 (98.7% to 101.0%, 0 lost, duplicated or reordered), `rand_traffic` 3 to 10 with errors | `dv/sweep.sh build/tb dv/tests/sweep.list OUT` after `make sim` |
 | In-order release delay of one lost flit | at most 192 + 24 = 216 cycles | 210 cycles at the R port (208 on the wire) | `make test TEST=lost_flit SEED=1` |
 | Two losses 20 and 60 flits apart | nothing lost, duplicated or reordered | pass, release held 414 cycles, longest R gap 211 cycles | `make test TEST=double_loss SEED=1`, `SEED=2` |
 | Corrupted resend, recovery | at most 216 + `NAK_HOLDOFF` + 2 = 474 cycles | 466 cycles | `make test TEST=resend_corrupt SEED=1` |
@@ -126,23 +127,23 @@ row says otherwise, the replay and reorder depths are the default 256.
 | Cover points | every point hit | 106 of 107 hit, 1 excluded with its reason in `dv/coverage.vlt` (`c_b_full`, unreachable) | `make coverage` |
 | Mutants | every row killed or waived, at most two waived | 30 rows: the 28 rows of `dv/mutants/ci.list` killed, M21 and M25 waived | `make mutants` |
 | Waived mutants | proved equivalent by eqy or mcy | M21: 93 of 93 partitions proved (k-induction, depth 2 or 6), 344 s. M25: 133 of 133 proved at depth 2, 472 s. The control rows, which change a valid flag's reset value, are found not equivalent with a trace | `make formal PROOF=m21_eq`, `PROOF=m25_eq`, `PROOF=m21_control`, `PROOF=m25_control` |
-| Murphi models | pass, under 5 minutes each | 4 runs pass, 7 s to 122 s | `make model` |
-| Synthesis, slow corner (WC), 3.125 ns | no negative slack | measured before the resend-run and retrain changes of `bry_replay`, not repeated since: worst setup slack +223.0 ps (W staging macro enable in `bry_axi_sub`), TNS 0. `bry_axi_mgr` +362.4 ps, `bry_replay` +787.0 ps, `bry_unpack` +1,318.3 ps, `bry_reorder` +1,110.5 ps | `make synth` |
-| Hold at the fast corner (BC), before buffering | checked | measured before the resend-run and retrain changes of `bry_replay`, not repeated since: -30.0 ps, TNS -65,280 ps, only on paths from `m_axi_rdata`, `s_axi_wdata` and `s_axi_wstrb` into staging macro write pins (2,176 endpoints), left to the hold repair of layout, which no signed-off run has shown yet. Every other unit +1.8 ps or more | `make synth` |
-| Cells and area after synthesis | none stated | measured before the resend-run and retrain changes of `bry_replay`, not repeated since: 571,168 cells, 163,952 um^2 | `make synth` |
-| Synthesis of `bry_replay` alone at WC and BC, present RTL | no negative setup slack; hold checked | the synthesis step of the `bry_replay` layout flow, timed with `syn/sta.tcl`: 68,842 cells, setup +343.2 ps at WC (TNS 0, on the resend scan, which did not change), hold -5.7 ps at BC before buffering (TNS -1,343.6 ps), only on input ports into replay RAM write pins, the class left to the hold repair of layout | the synthesis step of `make pnr UNIT=bry_replay` |
-| Macros | every array over 4,096 bits | 8 fakeram7_256x256, 206 fakeregfile_128x64, 34 fakeregfile_64x64 | `make synth` |
-| Handshake proofs of `bry_axi_sub`, `bry_axi_mgr` | pass | pass: handshake and ordering properties unbounded (abc pdr, 72 s and 46 s), RLAST bounded at depth 13 (167 s) and WLAST at depth 20 (326 s), three tasks at a time at load averages of 17 to 19 | `make formal PROOF=axi_sub_handshake`, `make formal PROOF=axi_mgr_handshake` |
-| `seq_order` proof | exactly-once, in-order delivery, unbounded or two wraps deep, each proof within ten minutes | pass at load averages of 10 to 14: unbounded by k-induction (smtbmc bitwuzla, induction length 10) at reorder depths 4 (235 s) and 2 (101 s), bounded at depth 31 (abc bmc3, 570 s and 501 s), covers reach a lost flit's release and the drop path. Fail at load averages of 17 to 21: `bmc` timed out at 603 s after 29 of 31 steps, the other five tasks passed (prove 351 s, prove_drop 136 s, bmc_drop 595 s) | `make formal PROOF=seq_order` |
-| `credit_bound` proof | no credit above its buffer | pass: credit transport of two `bry_pack`, `bry_replay` and `bry_reorder` sides over the lossy channel unbounded by k-induction (63 s), assuming framing; framing from `bry_pack` to `bry_unpack` bounded at depth 14 (325 s); covers reach an empty pool and a returned credit in every channel (142 s, 150 s), at load averages of 3.5 to 10 | `make formal PROOF=credit_bound` |
-| `resp_bound` proof | while the channel is clean, a pending response reaches its port within a stated bound, at a stated depth | pass: one response leaves the near receive buffer at least every 33 cycles (34 at `s_axi`), bounded at depth 44 (369 s); credit returns within 13 cycles (94 s); covers reached (173 s) | `make formal PROOF=resp_bound` |
-| Proofs in CI | every proof of `formal/ci.list` passes within its limits | pass: all five proofs in 1,871 s inside the CI job pool beside the mutants and the simulator builds, longest task `resp_bound` bmc 429 s against 600 s, `seq_order` prove 201 s. Before `credit_bound` and `resp_bound` joined the list, the step alone passed in 482 s, 658 s and 665 s, and failed once when `seq_order` prove took 603 s against 600 s at load averages of 10 to 15. CI runs both handshake proofs, `credit_bound` and `resp_bound` whole and `seq_order` with its bounded tasks at depth 24 | `make formal PROOF=formal/ci.list` |
-| Response bound in simulation | every top-level test | `bry_link_resp_sva` in every direction: longest wait for a response 172 cycles against N = 2 x (31 + C) = 410 (`rand_traffic` seed 5 with errors), 624 against 1,436 in `reset_quiet`, 55 of 55 runs pass | `make test` |
-| Gate-level bring-up and reads | pass | measured before the resend-run and retrain changes of `bry_replay`, not repeated since: pass: both instances reach `LINK_UP` after about 1,080 cycles, 64 of 64 R beats match | `make synth`, then `make gls` |
-| Gate-level control outputs after reset, from X | every control output known | measured before the resend-run and retrain changes of `bry_replay`, not repeated since: pass: 36 control outputs of each instance known in the 8 cycles after reset (the READY and VALID outputs, the AXI response and request control fields, `apb_pready`, `apb_pslverr`, `phy_train_req`, `phy_tx_valid`, `phy_tx_sos`) | `make gls` |
+| Murphi models | pass, under 5 minutes each | 4 runs pass: `link_loss` 57 s, `link_reset` 9 s, `link_window` 245 s, `pipe` 110 s, at load averages of 13 to 16 (`link_window` took 122 s on a quieter machine) | `make model` |
+| Synthesis, slow corner (WC), 3.125 ns | no negative slack | worst setup slack +223.0 ps (W staging macro enable in `bry_axi_sub`, from the R staging read pointer of `bry_axi_mgr` through `bry_pack`), TNS 0. Per unit: `bry_axi_mgr` +362.4 ps, `bry_replay` +617.5 ps, `bry_pack` +1,078.9 ps, `bry_reorder` +1,142.1 ps, `bry_unpack` +1,318.3 ps, ports +1,406.2 ps, `bry_lsm` +1,907.6 ps, `bry_protect` +2,212.0 ps. 29 min 37 s, peak 2.3 GB | `make synth` |
+| Hold at the fast corner (BC), before buffering | checked | -30.0 ps, TNS -65,280 ps, only on paths from `m_axi_rdata`, `s_axi_wdata` and `s_axi_wstrb` into staging macro write pins (2,176 endpoints: 1,024 in the R staging of `bry_axi_mgr`, 1,152 in the W staging of `bry_axi_sub`), left to the hold repair of layout. Every other path +1.76 ps or more (`bry_reorder` bank write data), the other units +21.1 ps or more. 390 slew and 95 capacitance violations before buffering | `make synth`; the endpoint count from an OpenSTA query of every negative hold endpoint on the same netlist |
+| Cells and area after synthesis | none stated | 576,770 cells, 164,482.4 um^2 | `make synth` |
+| Synthesis of `bry_replay` alone at WC and BC, present RTL | no negative setup slack; hold checked | the synthesis step of the `bry_replay` layout flow, timed with `syn/sta.tcl`: 68,842 cells, setup +343.2 ps at WC (TNS 0, on the resend scan, which did not change), hold -5.7 ps at BC before buffering (TNS -1,343.6 ps), only on input ports into replay RAM write pins, the class left to the hold repair of layout | the synthesis step of `make pnr UNIT=bry_replay`, then `syn/sta.tcl` run by hand at WC and BC |
+| Macros | every array over 4,096 bits in a macro | 8 fakeram7_256x256, 206 fakeregfile_128x64, 34 fakeregfile_64x64 | `make synth` |
+| Handshake proofs of `bry_axi_sub`, `bry_axi_mgr` | VALID holds until READY, and B comes only after WLAST | pass: handshake and ordering properties unbounded (abc pdr, 56 s and 30 s), RLAST bounded at depth 13 (215 s) and WLAST at depth 20 (564 s), three tasks at a time at load averages of 7.5 to 19 | `make formal PROOF=axi_sub_handshake`, `make formal PROOF=axi_mgr_handshake` |
+| `seq_order` proof | each sequenced flit is delivered once and in order, at sequence width 4 with 4-flit buffers | pass: unbounded by k-induction (smtbmc bitwuzla, induction length 10) at reorder depths 4 (284 s) and 2 (213 s), bounded at depth 31 (abc bmc3, 1,364 s and 1,166 s wall, 442 s and 382 s of processor time), covers reach a lost flit's release and the drop path, at load averages of 16 to 19 in the full `make formal` run. Alone: `bmc` 499 s, `bmc_drop` 396 s at load averages of 14 to 20 | `make formal PROOF=seq_order` |
+| `credit_bound` proof | no credit exceeds its buffer | pass: credit transport of two `bry_pack`, `bry_replay` and `bry_reorder` sides over the lossy channel unbounded by k-induction (111 s), assuming framing; framing from `bry_pack` to `bry_unpack` bounded at depth 14 (987 s wall, 331 s of processor time); covers reach an empty pool and a returned credit in every channel (168 s, 218 s), at load averages of 16 to 19 | `make formal PROOF=credit_bound` |
+| `resp_bound` proof | while the channel is clean, a pending response reaches its AXI port within a stated bound, at a stated depth | pass: one response leaves the near receive buffer at least every 33 cycles (34 at `s_axi`), bounded at depth 44 (608 s); credit returns within 13 cycles (383 s); covers reached (184 s), at load averages of 12 to 17 | `make formal PROOF=resp_bound` |
+| Proofs in CI | every proof of `formal/ci.list` passes within its limits | pass in two runs of the step alone in a six-slot job pool, 1,133 s and 922 s at load averages of 11 to 20, longest task `resp_bound` bmc 522 s against 1,020 s. In `.ci/run` held to two cores (`taskset -c 6,7`, before the present limits): pass in 2,587 s beside the mutants and the regression, longest task `resp_bound` bmc 305 s. CI runs both handshake proofs, `credit_bound` and `resp_bound` whole and `seq_order` with its bounded tasks at depth 24 | `make formal PROOF=formal/ci.list` |
+| Response bound in simulation | within N = 2 x (31 + C) cycles in every top-level test | `bry_link_resp_sva` in every direction: longest wait for a response 172 cycles against N = 2 x (31 + C) = 410 (`rand_traffic` seed 5 with errors), 624 against 1,436 in `reset_quiet`, measured when the regression had 55 runs; the checker is bound in all 65 top-level runs of the present list, which pass | `make test` |
+| Gate-level bring-up and reads | pass | pass: both instances reach `LINK_UP` after about 1,080 cycles, 64 of 64 R beats match 123 cycles after the reads start, 12 min 55 s (278 s to compile, 496 s to simulate), peak 11.1 GB | `make synth`, then `make gls` |
+| Gate-level control outputs after reset, from X | every control output known | pass: 36 control outputs of each instance known in the 8 cycles after reset (the READY and VALID outputs, the AXI response and request control fields, `apb_pready`, `apb_pslverr`, `phy_train_req`, `phy_tx_valid`, `phy_tx_sos`) | `make gls` |
 | Layout of `bry_lsm` at 320 MHz | routed, no DRC, no negative slack at WC and BC | pass with the present settings: routed (15,027 nets), 0 DRC, setup WNS +1,050.7 ps at WC (TNS 0) and +1,489.5 ps at BC, hold +10.5 ps at WC and +12.6 ps at BC, 13,775 cells, 0 slew and capacitance violations, 1 h 08 min, peak 5.4 GB | `make pnr UNIT=bry_lsm` |
 | Layout of `bry_unpack_bq` at 320 MHz | routed, no DRC, no negative slack at WC and BC | pass: routed (3,977 nets), 0 DRC, setup WNS +1,761.4 ps at WC (TNS 0) and +1,819.4 ps at BC, hold +61.9 ps at WC and +39.8 ps at BC, 4,393 cells, 0 slew and capacitance violations, 16 min, peak 2.7 GB | `make pnr UNIT=bry_unpack_bq` |
-| Layout of `bry_protect_tx` at 320 MHz | routed, no DRC, no negative slack at WC and BC | not finished, first attempt: placement, clock tree and global route passed (34,879 instances, no global-route overflow, 26.1% of tracks used, WC setup slack +1,941.8 ps and hold +10.0 ps estimated after global route). It was stopped for lack of time 40% into the first detailed-routing pass, with 2,104 violations at 11.0 GB | `make pnr UNIT=bry_protect_tx` |
+| Layout of `bry_protect_tx` at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC | not closed in two attempts. Second attempt, pins one track apart, 30% utilization: routed (36,799 nets), 0 DRC after 8 detailed-routing iterations (8,413 violations after the first), setup WNS +1,905.4 ps at WC (TNS 0) and +2,419.4 ps at BC, hold +10.3 ps at WC and +10.8 ps at BC (TNS 0), 38,194 cells, 0 capacitance violations, but 3 slew violations at WC (CRC pins of the row 1 checker, 330.2 ps against 320 ps), 2 h 20 min, peak 16.7 GB (detailed routing, 5 threads, beside the CI and synthesis runs). The flow now repairs slew and capacitance with a 10% margin, which this run did not have. First attempt stopped for time 40% into the first detailed-routing pass | `make pnr UNIT=bry_protect_tx` |
 | Layout of `bry_reorder` at 320 MHz | routed, no DRC, no negative slack at WC and BC | not routed in two attempts. Second attempt, 6 um macro halo, 30% utilization: placement and clock tree passed (59,336 instances after 1,727 hold buffers, setup slack +279.2 ps and hold +10.0 ps after the clock tree, TNS 0). Global routing still had overflow, horizontal congestion next to the row banks, after 30 extra iterations (about three hours); the router then dropped the clock net's non-default rule and began a second round of 30, in which the run was stopped for time. First attempt, 2 um halo and 40% utilization: stopped in clock tree synthesis, when detailed placement could not legalize 6,329 hold buffers | `make pnr UNIT=bry_reorder` |
 | Layout of `bry_axi_mgr` at 320 MHz | routed, no DRC, no negative slack at WC and BC | not finished in two attempts. Second attempt, with the present settings and the machine to itself: placement, clock tree and global route passed (44,318 cells, 16 macros, no global-route overflow, at most 24.8% of a layer's tracks used, WC setup slack +1,239.2 ps and hold +27.2 ps estimated after global route). Detailed routing ended its first pass after 56 minutes with 8,900 violations at 15.9 GB, and was stopped for lack of time 40% into its second pass with 6,800 violations at 16.5 GB. The first attempt was killed for memory at 15.1 GB with other builds beside it | `make pnr UNIT=bry_axi_mgr` |
 
@@ -162,10 +163,35 @@ counters of `bry_unpack` (1,447 cells with the queue glue) are in no part.
 `bry_axi_sub` (about 55,000 cells), `bry_pack` and `bry_replay` (about 64,000
 each) are laid out whole, and no split of them is written yet.
 
+Port pins are placed two tracks apart, except on `bry_lsm` and
+`bry_unpack_bq`, which closed with one track. A die is sized from the
+utilization (30%) unless that leaves fewer than 1.5 two-track places per pin.
+`bry_axi_mgr` (4,832 pins, 174 um), `bry_unpack_parse` (3,872, 140 um) and
+`bry_unpack_place` (6,698, 242 um) get a square die sized from their pins
+instead, 0.036 um of side per pin. The 62 register-file tiles of
+`bry_reorder` are placed by `syn/bry_reorder_macros.tcl` as columns in facing
+pairs, each pair sharing a 12 um routing channel sized from the tiles' 210
+pins per edge, on a 254.4 um by 178 um die with the port pins on the top and
+bottom edges. Placement and global routing repair slew and capacitance with a
+10% margin. The units with these settings were taken through pin placement
+(and `bry_axi_mgr` and `bry_reorder` through global placement), with every pin
+placed at least two tracks from the next, but none of them has been routed
+with them yet. A one-pass global route after placement, run by hand in
+OpenROAD and not part of `make pnr`, showed 14 overflowed
+routing resources on `bry_axi_mgr` (3,678 with the earlier floorplan) and 257
+on `bry_reorder` (39,837).
+
 The depths were chosen by measurement. At 128 flits for both buffers
 `replay_storm` missed 97% at one of three seeds, so both default to 256. The
 send window, min(2 x 256, 1,024 / 4) = 256, then equals the reorder depth, and
-no flit is ever dropped for being too far ahead.
+no flit is ever dropped for being too far ahead. The R and W receive buffers
+hold 512 beats each, twice the 256 of the round-trip sizing, because with
+256 beats of R credit the pool ran dry during every replay hold and
+`replay_storm` could not reach 97% (DR11 in `doc/design_review.rst`). The
+buffers are built from several ASAP7 macros each behind the RAM wrapper, not
+from one 32 KiB SRAM each, because the largest macro in the flow's ASAP7
+platform that the RAM wrapper maps to holds 8 KiB (the macro counts are under
+Results).
 
 ## Known issues
 
@@ -174,12 +200,12 @@ a feature not yet complete.
 
 | Item | Status and reason |
 |---|---|
-| `seq_order` bounded tasks | At depth 31 the bounded tasks took 570 s and 501 s against their 600 s limit at load averages of 10 to 13, and at 17 to 21 `bmc` timed out at 603 s, so `make formal PROOF=seq_order` fails on a loaded machine. CI runs both at depth 24 (79 s to 316 s), where the drop-delivery cover is reached at step 23, beside the unbounded tasks. |
-| `seq_order` prove in CI | The unbounded task needs about 230 s of CPU time against its 600 s wall-clock limit. In the CI proof step on a machine shared with other builds it took 234 s to 556 s in three runs and timed out at 603 s in a fourth, so CI on a loaded machine can fail the proof step. |
+| Proof time limits | Every proof task has a wall-clock limit of three times its largest measured processor time, at least 300 s and at most 1,800 s, in its `.sby` file. On this shared machine a task took 1.1 to 3.1 times its processor time, and in the full `make formal` run `seq_order` `bmc` and `bmc_drop` and `credit_bound` `frame` ended 16 s, 34 s and 33 s short of the limits later set from that run (load averages of 16 to 17, three tasks at a time). At a load average near 17 or above they can still time out. `FORMAL_JOBS=1` gives each task more of the machine. |
+| Murphi model time limit | `make model` stops each model at 300 s of wall time. `link_window` took 122 s on a quieter machine and 245 s at load averages of 13 to 16, and timed out at 301 s in a run at lowered priority (nice 10) at a load average of about 17, so `make model` can fail on a loaded machine. |
 | `credit_bound`, `resp_bound` proofs | Both pass on narrow harnesses, with limits. The unbounded credit proof assumes framing from `bry_pack` to `bry_unpack`, which is proved to depth 14 only (about three flits); the receive buffers of the credit and response harnesses are counters that stand in for `bry_unpack`. The response bound is proved to depth 44, on a clean channel, with requests from one side and one ID bit; a planted fault that skips B in the credit rotation was not caught by the bound assertion within 41 steps (the credit-return assertion caught it). The full-width two-instance harness did not finish model preparation and was removed. Beyond these limits the bound checkers `bry_link_credit_sva` and `bry_link_resp_sva` check every top-level test. |
 | Mutants M21, M25 | Waived as equivalent and proved so by eqy, but the proofs are not part of CI and the mutant runner does not check that a cited proof passes. The registers around each changed line are left unmatched, so eqy proves that the mutant refines the unit from an undefined start of those registers, which is eqy's own rule and slightly weaker than the same power-up state for both. |
-| Layout | `bry_lsm` and `bry_unpack_bq` pass. `bry_axi_mgr` and `bry_reorder` did not close in two attempts each. `bry_axi_mgr` (best: global route with no overflow, WC setup +1,239.2 ps and hold +27.2 ps estimated, 6,800 routing violations 40% into the second detailed-routing pass at 16.5 GB when stopped for time) most likely suffers from its 4,832 flat port pins spaced one track apart, which was not traced. `bry_reorder` (best: clock tree passed with setup +279.2 ps and hold +10.0 ps, TNS 0; global routing left horizontal congestion beside the row banks after 30 extra iterations and was stopped for time in a second round) needs a wider channel between its banks or a lower utilization. `bry_protect_tx` was stopped in its first detailed-routing pass for time (2,104 violations, one attempt). `bry_axi_sub`, `bry_pack`, `bry_replay`, `bry_protect_rx` and the other five parts of `bry_unpack` have not been laid out. A unit of 30,000 to 60,000 cells needs two to four hours and 11 to 17 GB here, so the remaining units take a machine each for a day. |
-| Synthesis limits | The netlist is not buffered before placement, so it has 421 slew and 95 capacitance violations, and hold at the fast corner is negative (-30 ps) on paths from input ports into macro write pins, which is left to layout. In the `bry_axi_mgr` layout the flow inserted 1,555 hold buffers and estimated +30.7 ps of hold slack after global route, but that run did not finish. `make synth` took about 53 minutes beside other builds. |
+| Layout | `bry_lsm` and `bry_unpack_bq` pass. `bry_axi_mgr`, `bry_reorder` and `bry_protect_tx` did not close in two attempts each. `bry_protect_tx` (best: routed with 0 DRC and no negative slack at WC and BC, but 3 slew violations at WC on CRC pins, 330.2 ps against 320 ps) ran before the 10% slew margin was set. `bry_axi_mgr` (best: global route with no overflow, WC setup +1,239.2 ps and hold +27.2 ps estimated, 6,800 routing violations 40% into the second detailed-routing pass at 16.5 GB when stopped for time) now has a die sized from its 4,832 pins at two tracks apart, and `bry_reorder` (best: clock tree passed with setup +279.2 ps and hold +10.0 ps, TNS 0; global routing left horizontal congestion beside the row banks) now has its tiles placed as columns facing routing channels. Both new floorplans were taken through placement only, so each unit still has its two further attempts to run. `bry_axi_sub`, `bry_pack`, `bry_replay`, `bry_protect_rx` and the five other parts of `bry_unpack` have not been laid out. A unit of 30,000 to 60,000 cells needs two to four hours and 11 to 17 GB here, so one or two units fit in a working day beside other builds. |
+| Synthesis limits | The netlist is not buffered before placement, so it has 390 slew and 95 capacitance violations, and hold at the fast corner is negative (-30 ps) on paths from input ports into macro write pins, which is left to layout. In the `bry_axi_mgr` layout the flow inserted 1,555 hold buffers and estimated +30.7 ps of hold slack after global route, but that run did not finish. `make synth` took 29 min 37 s beside other builds. |
 | CI time | `.ci/run` took 39 minutes (2,362 s) on a clean clone with an empty HOME, with a layout run beside it, against the half hour aimed at, and 42 minutes (2,541 s) in the run before. The steps run side by side in one job pool. The mutants (2,334 s, 28 rows four at a time) and the two regression simulators (1,894 s, built beside the mutants and the proofs with two compile jobs each) are the long steps; the regression took 464 s after them. |
 | `replay_storm` at a reorder depth of 128 | With the send window of 256 against a reorder buffer of 128, the receiver drops flits that arrive too far ahead (97 to 364 a run in the earlier sweep) and asks for them again, and the efficiency falls below 97% at three of seven seeds (89.2% at worst), five before the resend-run changes. Both depths default to 256, where every seed run reaches the target. |
 | Seed dependence of the loss tests | `lost_flit`, `resend_corrupt`, `two_lost`, `range_nak_wrap` and `loss_ab` place their losses by construction, so a seed moves only the link-up time by a few cycles, and seeds 2 to 8 of the sweep gave the same figures. `double_loss` alternates between losses 20 and 60 flits apart. |
