@@ -7,8 +7,12 @@ out=$build/mutants
 table=dv/mutants/mutants.tsv
 known=dv/mutants/known.list
 jobs=${MUTANT_JOBS:-4}
-build_jobs=${MUTANT_BUILD_JOBS:-2}
-build_limit=${MUTANT_BUILD_LIMIT:-1800}
+# Build with two compile jobs only where the shared pool has four slots or more. A build that holds
+# one slot of a two-slot pool while it waits for the second leaves a core idle until the other job ends.
+# A one-job build gets twice the time.
+pool_size=${BRY_POOL_SIZE:-$jobs}
+build_jobs=${MUTANT_BUILD_JOBS:-$((pool_size >= 4 ? 2 : 1))}
+build_limit=${MUTANT_BUILD_LIMIT:-$((3600 / build_jobs))}
 test_limit=${MUTANT_TEST_LIMIT:-2700}
 export PYTHON=${PYTHON:-$build/venv/bin/python3}
 [ -x "$PYTHON" ] || PYTHON=python3
