@@ -143,6 +143,7 @@ row says otherwise, the replay and reorder depths are the default 256.
 | Gate-level control outputs after reset, from X | every control output known | pass: 36 control outputs of each instance known in the 8 cycles after reset (the READY and VALID outputs, the AXI response and request control fields, `apb_pready`, `apb_pslverr`, `phy_train_req`, `phy_tx_valid`, `phy_tx_sos`) | `make gls` |
 | Layout of `bry_lsm` at 320 MHz | routed, no DRC, no negative slack at WC and BC | pass with the present settings: routed (15,027 nets), 0 DRC, setup WNS +1,050.7 ps at WC (TNS 0) and +1,489.5 ps at BC, hold +10.5 ps at WC and +12.6 ps at BC, 13,775 cells, 0 slew and capacitance violations, 1 h 08 min, peak 5.4 GB | `make pnr UNIT=bry_lsm` |
 | Layout of `bry_unpack_bq` at 320 MHz | routed, no DRC, no negative slack at WC and BC | pass: routed (3,977 nets), 0 DRC, setup WNS +1,761.4 ps at WC (TNS 0) and +1,819.4 ps at BC, hold +61.9 ps at WC and +39.8 ps at BC, 4,393 cells, 0 slew and capacitance violations, 16 min, peak 2.7 GB | `make pnr UNIT=bry_unpack_bq` |
+| Layout of `bry_unpack_axq` at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC | pass with the present settings (pins two tracks apart, 30% utilization, 10% slew and capacitance margin): routed (29,925 nets), 0 DRC after 5 detailed-routing iterations (7,337 violations after the first), setup WNS +1,370.7 ps at WC (TNS 0) and +1,779.1 ps at BC, hold +63.9 ps at WC and +39.6 ps at BC (TNS 0), 31,835 cells, 0 slew and capacitance violations at WC and BC, 37 min, peak 11.5 GB | `make pnr UNIT=bry_unpack_axq` |
 | Layout of `bry_protect_tx` at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC | not closed in two attempts. Second attempt, pins one track apart, 30% utilization: routed (36,799 nets), 0 DRC after 8 detailed-routing iterations (8,413 violations after the first), setup WNS +1,905.4 ps at WC (TNS 0) and +2,419.4 ps at BC, hold +10.3 ps at WC and +10.8 ps at BC (TNS 0), 38,194 cells, 0 capacitance violations, but 3 slew violations at WC (CRC pins of the row 1 checker, 330.2 ps against 320 ps), 2 h 20 min, peak 16.7 GB (detailed routing, 5 threads, beside the CI and synthesis runs). The flow now repairs slew and capacitance with a 10% margin, which this run did not have. First attempt stopped for time 40% into the first detailed-routing pass | `make pnr UNIT=bry_protect_tx` |
 | Layout of `bry_reorder` at 320 MHz | routed, no DRC, no negative slack at WC and BC | not routed in two attempts. Second attempt, 6 um macro halo, 30% utilization: placement and clock tree passed (59,336 instances after 1,727 hold buffers, setup slack +279.2 ps and hold +10.0 ps after the clock tree, TNS 0). Global routing still had overflow, horizontal congestion next to the row banks, after 30 extra iterations (about three hours); the router then dropped the clock net's non-default rule and began a second round of 30, in which the run was stopped for time. First attempt, 2 um halo and 40% utilization: stopped in clock tree synthesis, when detailed placement could not legalize 6,329 hold buffers | `make pnr UNIT=bry_reorder` |
 | Layout of `bry_axi_mgr` at 320 MHz | routed, no DRC, no negative slack at WC and BC | not finished in two attempts. Second attempt, with the present settings and the machine to itself: placement, clock tree and global route passed (44,318 cells, 16 macros, no global-route overflow, at most 24.8% of a layer's tracks used, WC setup slack +1,239.2 ps and hold +27.2 ps estimated after global route). Detailed routing ended its first pass after 56 minutes with 8,900 violations at 15.9 GB, and was stopped for lack of time 40% into its second pass with 6,800 violations at 16.5 GB. The first attempt was killed for memory at 15.1 GB with other builds beside it | `make pnr UNIT=bry_axi_mgr` |
@@ -154,8 +155,8 @@ and `bry_axi_mgr`. Larger units are laid out in parts, each named as the UNIT:
 
 | Unit | Cells after synthesis | Parts laid out |
 |---|---|---|
-| `bry_protect` | 89,367 | `bry_protect_tx` (31,766), `bry_protect_rx` (57,601) |
-| `bry_unpack` | 231,300 | `bry_unpack_parse` (33,904), `bry_unpack_place` (54,488), `bry_unpack_rbuf` (35,627), `bry_unpack_wbuf` (39,620), `bry_unpack_axq` (31,024), `bry_unpack_bq` (4,166) |
+| `bry_protect` | 89,367 | `bry_protect_tx` (31,766), `bry_protect_rx` (57,675) |
+| `bry_unpack` | 231,300 | `bry_unpack_parse` (33,900), `bry_unpack_place` (54,539), `bry_unpack_rbuf` (35,627), `bry_unpack_wbuf` (39,620), `bry_unpack_axq` (31,656), `bry_unpack_bq` (4,166) |
 
 The AW and AR queues of `bry_unpack` are the same module with the same
 parameters, so the one layout `bry_unpack_axq` stands for both. The credit
@@ -173,10 +174,10 @@ instead, 0.036 um of side per pin. The 62 register-file tiles of
 pairs, each pair sharing a 12 um routing channel sized from the tiles' 210
 pins per edge, on a 254.4 um by 178 um die with the port pins on the top and
 bottom edges. Placement and global routing repair slew and capacitance with a
-10% margin. The units with these settings were taken through pin placement
-(and `bry_axi_mgr` and `bry_reorder` through global placement), with every pin
-placed at least two tracks from the next, but none of them has been routed
-with them yet. A one-pass global route after placement, run by hand in
+10% margin. Every unit not yet closed was taken through pin placement with
+these settings (and `bry_axi_mgr` and `bry_reorder` through global
+placement), with every pin placed at least two tracks from the next.
+`bry_unpack_axq` is the first unit laid out with them. A one-pass global route after placement, run by hand in
 OpenROAD and not part of `make pnr`, showed 14 overflowed
 routing resources on `bry_axi_mgr` (3,678 with the earlier floorplan) and 257
 on `bry_reorder` (39,837).
@@ -204,7 +205,7 @@ a feature not yet complete.
 | Murphi model time limit | `make model` stops each model at 300 s of wall time. `link_window` took 122 s on a quieter machine and 245 s at load averages of 13 to 16, and timed out at 301 s in a run at lowered priority (nice 10) at a load average of about 17, so `make model` can fail on a loaded machine. |
 | `credit_bound`, `resp_bound` proofs | Both pass on narrow harnesses, with limits. The unbounded credit proof assumes framing from `bry_pack` to `bry_unpack`, which is proved to depth 14 only (about three flits); the receive buffers of the credit and response harnesses are counters that stand in for `bry_unpack`. The response bound is proved to depth 44, on a clean channel, with requests from one side and one ID bit; a planted fault that skips B in the credit rotation was not caught by the bound assertion within 41 steps (the credit-return assertion caught it). The full-width two-instance harness did not finish model preparation and was removed. Beyond these limits the bound checkers `bry_link_credit_sva` and `bry_link_resp_sva` check every top-level test. |
 | Mutants M21, M25 | Waived as equivalent and proved so by eqy, but the proofs are not part of CI and the mutant runner does not check that a cited proof passes. The registers around each changed line are left unmatched, so eqy proves that the mutant refines the unit from an undefined start of those registers, which is eqy's own rule and slightly weaker than the same power-up state for both. |
-| Layout | `bry_lsm` and `bry_unpack_bq` pass. `bry_axi_mgr`, `bry_reorder` and `bry_protect_tx` did not close in two attempts each. `bry_protect_tx` (best: routed with 0 DRC and no negative slack at WC and BC, but 3 slew violations at WC on CRC pins, 330.2 ps against 320 ps) ran before the 10% slew margin was set. `bry_axi_mgr` (best: global route with no overflow, WC setup +1,239.2 ps and hold +27.2 ps estimated, 6,800 routing violations 40% into the second detailed-routing pass at 16.5 GB when stopped for time) now has a die sized from its 4,832 pins at two tracks apart, and `bry_reorder` (best: clock tree passed with setup +279.2 ps and hold +10.0 ps, TNS 0; global routing left horizontal congestion beside the row banks) now has its tiles placed as columns facing routing channels. Both new floorplans were taken through placement only, so each unit still has its two further attempts to run. `bry_axi_sub`, `bry_pack`, `bry_replay`, `bry_protect_rx` and the five other parts of `bry_unpack` have not been laid out. A unit of 30,000 to 60,000 cells needs two to four hours and 11 to 17 GB here, so one or two units fit in a working day beside other builds. |
+| Layout | `bry_lsm`, `bry_unpack_bq` and `bry_unpack_axq` pass. `bry_axi_mgr`, `bry_reorder` and `bry_protect_tx` did not close in two attempts each. `bry_protect_tx` (best: routed with 0 DRC and no negative slack at WC and BC, but 3 slew violations at WC on CRC pins, 330.2 ps against 320 ps) ran before the 10% slew margin was set. `bry_axi_mgr` (best: global route with no overflow, WC setup +1,239.2 ps and hold +27.2 ps estimated, 6,800 routing violations 40% into the second detailed-routing pass at 16.5 GB when stopped for time) now has a die sized from its 4,832 pins at two tracks apart, and `bry_reorder` (best: clock tree passed with setup +279.2 ps and hold +10.0 ps, TNS 0; global routing left horizontal congestion beside the row banks) now has its tiles placed as columns facing routing channels. Both new floorplans were taken through placement only, so each unit still has its two further attempts to run. `bry_axi_sub`, `bry_pack`, `bry_replay`, `bry_protect_rx` and four other parts of `bry_unpack` (`parse`, `place`, `rbuf`, `wbuf`) have not been laid out. A unit of 30,000 to 60,000 cells needs two to four hours and 11 to 17 GB here, so one or two units fit in a working day beside other builds. |
 | Synthesis limits | The netlist is not buffered before placement, so it has 390 slew and 95 capacitance violations, and hold at the fast corner is negative (-30 ps) on paths from input ports into macro write pins, which is left to layout. In the `bry_axi_mgr` layout the flow inserted 1,555 hold buffers and estimated +30.7 ps of hold slack after global route, but that run did not finish. `make synth` took 29 min 37 s beside other builds. |
 | CI time | `.ci/run` took 39 minutes (2,362 s) on a clean clone with an empty HOME, with a layout run beside it, against the half hour aimed at, and 42 minutes (2,541 s) in the run before. The steps run side by side in one job pool. The mutants (2,334 s, 28 rows four at a time) and the two regression simulators (1,894 s, built beside the mutants and the proofs with two compile jobs each) are the long steps; the regression took 464 s after them. |
 | `replay_storm` at a reorder depth of 128 | With the send window of 256 against a reorder buffer of 128, the receiver drops flits that arrive too far ahead (97 to 364 a run in the earlier sweep) and asks for them again, and the efficiency falls below 97% at three of seven seeds (89.2% at worst), five before the resend-run changes. Both depths default to 256, where every seed run reaches the target. |
