@@ -122,7 +122,7 @@ row says otherwise, the replay and reorder depths are the default 256.
 | Release delay with a range NAK across the sequence wrap, and with losses from A to B | at most 216 cycles | 214 cycles; 208 to 210 cycles | `make test TEST=range_nak_wrap SEED=1`, `TEST=loss_ab` |
 | Flits dropped ahead of a 128-deep reorder buffer, catch-up | range NAK within 216 cycles of the fill, lost flit within 474 cycles | 191 cycles, 466 cycles; 130 flits resent for 129 NAK'd, no resend repeated without a NAK that came after it | `make test TEST=drop_catch_up SEED=1 REORDER_DEPTH=128` |
 | A resend lost again inside a range resend | recovery within 216 + `NAK_HOLDOFF` + 2 = 474 cycles | 364 cycles from the lost resend to the flit's first R beat at the far port | `make test TEST=resend_lost_in_run SEED=1` |
-| Regression | every test passes | 68 of 68 runs pass (3 unit testbenches, 65 top-level runs) | `make test` |
+| Regression | every test passes | 69 of 69 runs pass (3 unit testbenches, 65 top-level runs, the register map check) | `make test` |
 | RTL line and branch coverage | at least 90% each | 99.8% of lines (1,545 of 1,548), 97.8% of branches (1,390 of 1,421) | `make test`, then `make coverage` |
 | Cover points | every point hit | 106 of 107 hit, 1 excluded with its reason in `dv/coverage.vlt` (`c_b_full`, unreachable) | `make coverage` |
 | Mutants | every row killed or waived, at most two waived | 30 rows: the 28 rows of `dv/mutants/ci.list` killed, M21 and M25 waived | `make mutants` |
@@ -137,7 +137,7 @@ row says otherwise, the replay and reorder depths are the default 256.
 | `seq_order` proof | each sequenced flit is delivered once and in order, at sequence width 4 with 4-flit buffers | pass: unbounded by k-induction (smtbmc bitwuzla, induction length 10) at reorder depths 4 (284 s) and 2 (213 s), bounded at depth 31 (abc bmc3, 1,364 s and 1,166 s wall, 442 s and 382 s of processor time), covers reach a lost flit's release and the drop path, at load averages of 16 to 19 in the full `make formal` run. Alone: `bmc` 499 s, `bmc_drop` 396 s at load averages of 14 to 20 | `make formal PROOF=seq_order` |
 | `credit_bound` proof | no credit exceeds its buffer | pass: credit transport of two `bry_pack`, `bry_replay` and `bry_reorder` sides over the lossy channel unbounded by k-induction (111 s), assuming framing; framing from `bry_pack` to `bry_unpack` bounded at depth 14 (987 s wall, 331 s of processor time); covers reach an empty pool and a returned credit in every channel (168 s, 218 s), at load averages of 16 to 19 | `make formal PROOF=credit_bound` |
 | `resp_bound` proof | while the channel is clean, a pending response reaches its AXI port within a stated bound, at a stated depth | pass: one response leaves the near receive buffer at least every 33 cycles (34 at `s_axi`), bounded at depth 44 (608 s); credit returns within 13 cycles (383 s); covers reached (184 s), at load averages of 12 to 17 | `make formal PROOF=resp_bound` |
-| Proofs in CI | every proof of `formal/ci.list` passes within its limits | pass in two runs of the step alone in a six-slot job pool, 1,133 s and 922 s at load averages of 11 to 20, longest task `resp_bound` bmc 522 s against 1,020 s. In `.ci/run` held to two cores (`taskset -c 6,7`, before the present limits): pass in 2,587 s beside the mutants and the regression, longest task `resp_bound` bmc 305 s. CI runs both handshake proofs, `credit_bound` and `resp_bound` whole and `seq_order` with its bounded tasks at depth 24 | `make formal PROOF=formal/ci.list` |
+| Proofs in CI | every proof of `formal/ci.list` passes within its limits | pass in `.ci/run` on six cores (`taskset -c 0-5`) in 1,815 s beside the mutants, the regression and a layout run, longest task `resp_bound` bmc 412 s against 1,020 s. Pass in two runs of the step alone in a six-slot job pool, 1,133 s and 922 s at load averages of 11 to 20, longest task `resp_bound` bmc 522 s against 1,020 s. In `.ci/run` held to two cores (`taskset -c 6,7`, before the present limits): pass in 2,587 s beside the mutants and the regression, longest task `resp_bound` bmc 305 s. CI runs both handshake proofs, `credit_bound` and `resp_bound` whole and `seq_order` with its bounded tasks at depth 24 | `make formal PROOF=formal/ci.list` |
 | Response bound in simulation | within N = 2 x (31 + C) cycles in every top-level test | `bry_link_resp_sva` in every direction: longest wait for a response 172 cycles against N = 2 x (31 + C) = 410 (`rand_traffic` seed 5 with errors), 624 against 1,436 in `reset_quiet`, measured when the regression had 55 runs; the checker is bound in all 65 top-level runs of the present list, which pass | `make test` |
 | Gate-level bring-up and reads | pass | pass: both instances reach `LINK_UP` after about 1,080 cycles, 64 of 64 R beats match 123 cycles after the reads start, 12 min 55 s (278 s to compile, 496 s to simulate), peak 11.1 GB | `make synth`, then `make gls` |
 | Gate-level control outputs after reset, from X | every control output known | pass: 36 control outputs of each instance known in the 8 cycles after reset (the READY and VALID outputs, the AXI response and request control fields, `apb_pready`, `apb_pslverr`, `phy_train_req`, `phy_tx_valid`, `phy_tx_sos`) | `make gls` |
@@ -194,6 +194,13 @@ from one 32 KiB SRAM each, because the largest macro in the flow's ASAP7
 platform that the RAM wrapper maps to holds 8 KiB (the macro counts are under
 Results).
 
+## Release status
+
+This is not version 1.0. A release needs every unit's layout to close at
+320 MHz under `make pnr`, and `bry_lsm`, `bry_unpack_bq` and `bry_unpack_axq`
+close so far. No data corruption or hang is known, and every feature is built
+and tested at the top level.
+
 ## Known issues
 
 Each entry is a failing test, a missed target, a check that does not pass or
@@ -207,7 +214,7 @@ a feature not yet complete.
 | Mutants M21, M25 | Waived as equivalent and proved so by eqy, but the proofs are not part of CI and the mutant runner does not check that a cited proof passes. The registers around each changed line are left unmatched, so eqy proves that the mutant refines the unit from an undefined start of those registers, which is eqy's own rule and slightly weaker than the same power-up state for both. |
 | Layout | `bry_lsm`, `bry_unpack_bq` and `bry_unpack_axq` pass. `bry_axi_mgr`, `bry_reorder` and `bry_protect_tx` did not close in two attempts each. `bry_protect_tx` (best: routed with 0 DRC and no negative slack at WC and BC, but 3 slew violations at WC on CRC pins, 330.2 ps against 320 ps) ran before the 10% slew margin was set. `bry_axi_mgr` (best: global route with no overflow, WC setup +1,239.2 ps and hold +27.2 ps estimated, 6,800 routing violations 40% into the second detailed-routing pass at 16.5 GB when stopped for time) now has a die sized from its 4,832 pins at two tracks apart, and `bry_reorder` (best: clock tree passed with setup +279.2 ps and hold +10.0 ps, TNS 0; global routing left horizontal congestion beside the row banks) now has its tiles placed as columns facing routing channels. Both new floorplans were taken through placement only, so each unit still has its two further attempts to run. `bry_axi_sub`, `bry_pack`, `bry_replay`, `bry_protect_rx` and four other parts of `bry_unpack` (`parse`, `place`, `rbuf`, `wbuf`) have not been laid out. A unit of 30,000 to 60,000 cells needs two to four hours and 11 to 17 GB here, so one or two units fit in a working day beside other builds. |
 | Synthesis limits | The netlist is not buffered before placement, so it has 390 slew and 95 capacitance violations, and hold at the fast corner is negative (-30 ps) on paths from input ports into macro write pins, which is left to layout. In the `bry_axi_mgr` layout the flow inserted 1,555 hold buffers and estimated +30.7 ps of hold slack after global route, but that run did not finish. `make synth` took 29 min 37 s beside other builds. |
-| CI time | `.ci/run` took 39 minutes (2,362 s) on a clean clone with an empty HOME, with a layout run beside it, against the half hour aimed at, and 42 minutes (2,541 s) in the run before. The steps run side by side in one job pool. The mutants (2,334 s, 28 rows four at a time) and the two regression simulators (1,894 s, built beside the mutants and the proofs with two compile jobs each) are the long steps; the regression took 464 s after them. |
+| CI time | `.ci/run` on a clean clone with an empty HOME, held to six cores (`taskset -c 0-5`) beside a two-core CI run and a layout run, passed in 2,495 s (42 minutes) against the half hour aimed at: simulators 1,141 s, then the regression 1,063 s, with the mutants (2,480 s) and the proofs (1,815 s) beside them. Held to two cores (`taskset -c 6,7`), the run before the mutant runner changes took 5,807 s (97 minutes) and failed: the baseline of `reorder_unit` in the mutant step reached its 2,700 s limit, which counted the time its runs waited for pool slots (it passed in the regression of the same run, and alone it needs 386 s of processor time). A second two-core run showed the pool idling on one core while a two-job mutant build held one slot and waited for the other. The runner now gives a pool-sharing unit testbench no outer limit and builds with one job on a pool under four slots. The two-core time with these changes is not measured yet. |
 | `replay_storm` at a reorder depth of 128 | With the send window of 256 against a reorder buffer of 128, the receiver drops flits that arrive too far ahead (97 to 364 a run in the earlier sweep) and asks for them again, and the efficiency falls below 97% at three of seven seeds (89.2% at worst), five before the resend-run changes. Both depths default to 256, where every seed run reaches the target. |
 | Seed dependence of the loss tests | `lost_flit`, `resend_corrupt`, `two_lost`, `range_nak_wrap` and `loss_ab` place their losses by construction, so a seed moves only the link-up time by a few cycles, and seeds 2 to 8 of the sweep gave the same figures. `double_loss` alternates between losses 20 and 60 flits apart. |
 | Repeated resend check | `check_repeats` lets a flit go again for a NAK that reached the sender at least 191 cycles after the flit's last resend (both channel delays and the far turn of 17 cycles). Stale NAKs arrived 189 cycles after the resend, so the margin is one header period, and a longer far turn would let a wasted resend pass unflagged. The check counts second sends only: a first resend of a flit that the far side already holds is not counted. |
