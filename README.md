@@ -208,9 +208,9 @@ a feature not yet complete.
 
 | Item | Status and reason |
 |---|---|
-| Proof time limits | Every proof task has a wall-clock limit of three times its largest measured processor time, at least 300 s and at most 1,800 s, in its `.sby` file. On this shared machine a task took 1.1 to 3.1 times its processor time, and in the full `make formal` run `seq_order` `bmc` and `bmc_drop` and `credit_bound` `frame` ended 16 s, 34 s and 33 s short of the limits later set from that run (load averages of 16 to 17, three tasks at a time). At a load average near 17 or above they can still time out. `FORMAL_JOBS=1` gives each task more of the machine. |
+| Proof time limits | Every proof task has a wall-clock limit of three times its largest measured processor time, at least 300 s and at most 1,800 s, in its `.sby` file. On this shared machine a task took 1.1 to 3.1 times its processor time, and in the full `make formal` run `seq_order` `bmc` and `bmc_drop` and `credit_bound` `frame` ended 16 s, 34 s and 33 s short of the limits later set from that run (load averages of 16 to 17, three tasks at a time). At a load average near 17 or above they can still time out. `FORMAL_JOBS=1` gives each task more of the machine. The mutant equivalence proofs (`m21_eq`, `m25_eq`) keep one eqy limit of 1,800 s for the whole proof rather than a limit from their measured time. |
 | Murphi model time limit | `make model` stops each model at 300 s of wall time. `link_window` took 122 s on a quieter machine and 245 s at load averages of 13 to 16, and timed out at 301 s in a run at lowered priority (nice 10) at a load average of about 17, so `make model` can fail on a loaded machine. |
-| Register map check | `reg_map` compares the testbench's register package and the Python model's table with `sw/bry_regs.h`. The header gives no masks for the counter registers, so their widths are not compared, and the RTL's own offsets are checked only by the `regs` test in simulation. The mutant equivalence proofs keep one eqy limit of 1,800 s for the whole proof rather than a limit from their measured time. |
+| Register map check | `reg_map` compares the testbench's register package and the Python model's table with `sw/bry_regs.h`. The header gives no masks for the counter registers, so their widths are not compared, and the RTL's own offsets are checked only by the `regs` test in simulation. |
 | `credit_bound`, `resp_bound` proofs | Both pass on narrow harnesses, with limits. The unbounded credit proof assumes framing from `bry_pack` to `bry_unpack`, which is proved to depth 14 only (about three flits); the receive buffers of the credit and response harnesses are counters that stand in for `bry_unpack`. The response bound is proved to depth 44, on a clean channel, with requests from one side and one ID bit; a planted fault that skips B in the credit rotation was not caught by the bound assertion within 41 steps (the credit-return assertion caught it). The full-width two-instance harness did not finish model preparation and was removed. Beyond these limits the bound checkers `bry_link_credit_sva` and `bry_link_resp_sva` check every top-level test. |
 | Mutants M21, M25 | Waived as equivalent and proved so by eqy, but the proofs are not part of CI and the mutant runner does not check that a cited proof passes. The registers around each changed line are left unmatched, so eqy proves that the mutant refines the unit from an undefined start of those registers, which is eqy's own rule and slightly weaker than the same power-up state for both. |
 | Layout | `bry_lsm`, `bry_unpack_bq` and `bry_unpack_axq` pass. `bry_axi_mgr`, `bry_reorder` and `bry_protect_tx` did not close in two attempts each. `bry_protect_tx` (best: routed with 0 DRC and no negative slack at WC and BC, but 3 slew violations at WC on CRC pins, 330.2 ps against 320 ps) ran before the 10% slew margin was set. `bry_axi_mgr` (best: global route with no overflow, WC setup +1,239.2 ps and hold +27.2 ps estimated, 6,800 routing violations 40% into the second detailed-routing pass at 16.5 GB when stopped for time) now has a die sized from its 4,832 pins at two tracks apart, and `bry_reorder` (best: clock tree passed with setup +279.2 ps and hold +10.0 ps, TNS 0; global routing left horizontal congestion beside the row banks) now has its tiles placed as columns facing routing channels. Both new floorplans were taken through placement only, so each unit still has its two further attempts to run. `bry_axi_sub`, `bry_pack`, `bry_replay`, `bry_protect_rx` and four other parts of `bry_unpack` (`parse`, `place`, `rbuf`, `wbuf`) have not been laid out. A unit of 30,000 to 60,000 cells needs two to four hours and 11 to 17 GB here, so one or two units fit in a working day beside other builds. |
