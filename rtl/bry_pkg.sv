@@ -54,9 +54,12 @@ package bry_pkg;
   localparam int unsigned SosPeriodFlits = 64;
   localparam int unsigned QuietCycles = 1024;
 
-  // Send window, min(2 x ReplayDepth, a quarter of the sequence space)
-  localparam int unsigned SendWindow =
-      (2 * ReplayDepth < (1 << (SeqW - 2))) ? 2 * ReplayDepth : (1 << (SeqW - 2));
+  // Send window, min(2 x replay depth, a quarter of the sequence space)
+  function automatic int unsigned send_window(int unsigned replay_depth, int unsigned seq_w);
+    return (2 * replay_depth < (1 << (seq_w - 2))) ? 2 * replay_depth : (1 << (seq_w - 2));
+  endfunction
+
+  localparam int unsigned SendWindow = send_window(ReplayDepth, SeqW);
 
   // Stage R and W at 64 beats, the shallowest depth that maps onto register-file
   // macros. Eight beats of 1,152 bits would otherwise sit in flops.

@@ -30,8 +30,8 @@ module bry_replay #(
   localparam int unsigned HdrSeqW = bry_pkg::SeqW;
   localparam int unsigned RowW = bry_pkg::SlotsPerRow * SlotW;
   localparam int unsigned RowSeqLsb = (bry_pkg::SlotsPerFlit - bry_pkg::SlotsPerRow) * SlotW;
-  localparam int unsigned SpaceWindow = 1 << (SeqW - 2);
-  localparam int unsigned Window = (2 * ReplayDepth < SpaceWindow) ? 2 * ReplayDepth : SpaceWindow;
+  // Send window
+  localparam int unsigned Window = bry_pkg::send_window(ReplayDepth, SeqW);
   localparam int unsigned MapW = $clog2(Window);
   localparam int unsigned EntryW = $clog2(ReplayDepth);
   localparam int unsigned RamAW = EntryW + 1;
