@@ -25,7 +25,7 @@ a link must use the same values.
 The replay and reorder depths default to 256 flits, twice what one round trip
 needs. With 128 flits for both, two losses within a round trip run the sender
 out of replay entries, and ``replay_storm`` fell below its 97% target at one
-of three seeds (96.2% at seed 11, ``make test TEST=replay_storm SEED=11
+of three seeds (96.99% at seed 11, ``make test TEST=replay_storm SEED=11
 FLIT_ERR=1000 BYTE_ERR=100 DEPTH=128``). At 256 the send window,
 min(2 x ``ReplayDepth``, 2^(SeqW-2)), is 256 and equals the reorder depth.
 Lower depths remain legal. The figures are in the README.
@@ -584,8 +584,9 @@ Total, at most                                              31
 The timer is compared with ``REPLAY_TIMEOUT`` once per flit slot, so the
 exact smallest value can lie up to two cycles below 31 + C. In the testbench
 each direction of the channel delays by 87 cycles, so C is 174 and 31 + C is
-205. There the replay unit sees an ack loop of 204 cycles. A setting of 203
-started full resends and 204 did not.
+205. There the replay unit sees an ack loop of 204 cycles (``make test
+TEST=replay_timeout_clean``). A setting of 203 started full resends and 204
+did not.
 
 A smaller value fires after every pause in traffic, because acks that are
 still on their way cannot stop the timer. The full resend sends flits that
@@ -594,8 +595,8 @@ nothing is lost, duplicated or reordered and the link stays up. The cost is
 bandwidth. Under steady traffic the full resend holds back new flits, the
 next new flit again goes into an empty replay buffer, and the timeout
 repeats. In the testbench at 200 cycles every DATA flit was sent twice, with
-one full resend every 408 cycles. At most one full resend starts per
-``NAK_HOLDOFF``.
+one full resend every 408 cycles (``make test TEST=replay_timeout_short``).
+At most one full resend starts per ``NAK_HOLDOFF``.
 
 The hardware accepts every value and does not raise one below 31 + C, because
 the block cannot know C. A floor at its own 31 cycles would still let every

@@ -123,10 +123,10 @@ Sizes
      - 256
    * - replay entries
      - 3 (4 in link_window)
-     - 128
+     - 256
    * - reorder entries
      - 2
-     - 128
+     - 256
    * - flits in flight per direction
      - 2
      - about 96

@@ -65,7 +65,7 @@ Testbench
    * - AXI memory
      - ``dv/tb/bry_axi_mem_bfm.sv``
      - Subordinate memory on ``m_axi`` with the FIXED, INCR and WRAP address
-       equations of the AXI bus overview (burst addressing), random
+       equations of the AXI bus overview (section 3.3, burst addressing), random
        backpressure, random R interleaving across IDs and a mode that holds
        AWREADY low until WVALID
    * - APB
@@ -73,8 +73,9 @@ Testbench
      - ``apb_write``, ``apb_read`` and ``apb_poll``
    * - PHY channel
      - ``dv/tb/bry_phy_channel.sv``
-     - One-way delay of 87 cycles, so that the measured ack loop is 191
-       cycles against the modeled 192, training handshake, random byte
+     - One-way delay of 87 cycles, so that the ack loop measured by
+       ``make test TEST=rd_stream SEED=3`` is 191 cycles against the
+       modeled 192, training handshake, random byte
        errors, three-byte lane bursts, spoiled and dropped flits, and a flit
        decoder that measures the ack loop and records each lost flit until
        it is delivered again
