@@ -145,7 +145,7 @@ First review
      - The standing backlog lengthens the AXI round trip to about 660
        cycles, so 64 outstanding reads cap 4-beat bursts under errors.
      - medium
-     - None. 64 outstanding is a requirement. The figure is measured and
+     - None. 64 outstanding is part of the specification. The figure is measured and
        stated as a limit.
      - ``replay_storm_4beat``: 4-beat reads at the error rates of
        ``replay_storm``, reported as a stated limit, not a target.

@@ -715,7 +715,7 @@ low). A return or a refusal restarts the count, which must stay below
 where 31 + C is the ack loop of the interface specification (Replay timeout)
 and C is the channel round trip. The checker reads C from the two channel
 models, so N follows a test that changes the delay. With 87 cycles each way
-C is 174 and N is 410 cycles. At the requirements' modeled round trip of 192
+C is 174 and N is 410 cycles. At the modeled round trip of 192
 cycles N would be 384.
 
 The first ack loop covers the crossing of one response. It waits in the R or

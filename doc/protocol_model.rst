@@ -54,8 +54,10 @@ top of the file. The script sets them with ``sed`` on a copy in ``build/model/``
      - 3,950,736
      - 76 s
 
-The times are the verifier's own. Generating and compiling add about 20 s per
-run, and the whole script takes about 5 minutes.
+The times are the verifier's own, from ``make model`` on a machine with little
+other load. At load averages of 13 to 16 the same runs took 57 s, 9 s, 245 s
+and 110 s. Generating and compiling add about 20 s per run, and the whole
+script takes about 5 minutes.
 
 Every run must also hit each ``cover`` statement in its model. A cover that is
 not hit fails the run, so a change that makes a case unreachable is noticed.

@@ -217,6 +217,7 @@ a feature not yet complete.
 | Layout settings | The port pin counts of the pin-sized dies are typed into `syn/config.mk`, and nothing checks them against the wrappers. `bry_unpack_place` is 10% utilized on its 242 um die, so its cells may gather far from its pins (not yet routed). On the `bry_reorder` floorplan the power grid step removed vias at 708 places on three M5 strap positions at the channel edges (PDN-0195), and the grid's connectivity there was not checked. On `bry_axi_sub` the top edge is 86% full of pin places though the die fits its pins overall. |
 | Synthesis limits | The netlist is not buffered before placement, so it has 390 slew and 95 capacitance violations, and hold at the fast corner is negative (-30 ps) on paths from input ports into macro write pins, which is left to layout. In the `bry_axi_mgr` layout the flow inserted 1,555 hold buffers and estimated +30.7 ps of hold slack after global route, but that run did not finish. `make synth` took 29 min 37 s beside other builds. |
 | CI time | `.ci/run` on a clean clone with an empty HOME, held to six cores (`taskset -c 0-5`) beside a two-core CI run and a layout run, passed in 2,495 s (42 minutes) against the half hour aimed at: simulators 1,141 s, then the regression 1,063 s, with the mutants (2,480 s) and the proofs (1,815 s) beside them. Held to two cores (`taskset -c 6,7`), the run before the mutant runner changes took 5,807 s (97 minutes) and failed: the baseline of `reorder_unit` in the mutant step reached its 2,700 s limit, which counted the time its runs waited for pool slots (it passed in the regression of the same run, and alone it needs 386 s of processor time). A second two-core run showed the pool idling on one core while a two-job mutant build held one slot and waited for the other. The runner now gives a pool-sharing unit testbench no outer limit and builds with one job on a pool under four slots. The two-core time with these changes is not measured yet. |
+| Buffer sizes | The requirements size the replay and reorder buffers at 128 flits and the R and W buffers at 256 beats, each a 32 KiB SRAM macro. The block departs from all three. The replay and reorder depths default to 256 flits, because at 128 `replay_storm` missed its 97% target at seed 11 (96.99%, `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100 DEPTH=128`). The R and W buffers hold 512 beats, because with 256 beats of R credit the pool ran dry during every replay hold and `replay_storm` could not reach 97% (DR11 in `doc/design_review.rst`). Each buffer is built from several 8 KiB ASAP7 macros behind the RAM wrapper, because the flow's ASAP7 platform has no larger macro that the wrapper maps to. The depths are parameters and 128 flits remains legal. |
 | `replay_storm` at a reorder depth of 128 | With the send window of 256 against a reorder buffer of 128, the receiver drops flits that arrive too far ahead (97 to 364 a run in the earlier sweep) and asks for them again, and the efficiency falls below 97% at three of seven seeds (89.2% at worst), five before the resend-run changes. Both depths default to 256, where every seed run reaches the target. |
 | Seed dependence of the loss tests | `lost_flit`, `resend_corrupt`, `two_lost`, `range_nak_wrap` and `loss_ab` place their losses by construction, so a seed moves only the link-up time by a few cycles, and seeds 2 to 8 of the sweep gave the same figures. `double_loss` alternates between losses 20 and 60 flits apart. |
 | Repeated resend check | `check_repeats` lets a flit go again for a NAK that reached the sender at least 191 cycles after the flit's last resend (both channel delays and the far turn of 17 cycles). Stale NAKs arrived 189 cycles after the resend, so the margin is one header period, and a longer far turn would let a wasted resend pass unflagged. The check counts second sends only: a first resend of a flit that the far side already holds is not counted. |
