@@ -78,6 +78,11 @@ lint:
 	slang -q -f $(RTL_F) --top bry_top
 	@echo "lint: slang synthesis build"
 	slang -q -DSYNTHESIS -DBRY_ASAP7_MACROS -f $(RTL_F) syn/bry_macros_bb.sv --top bry_top
+	@echo "lint: verible format"
+	@command -v verible-verilog-format > /dev/null || { echo "lint: verible-verilog-format not found"; exit 1; }
+	@bad=0; for f in $$(sed -e 's/#.*//' $(RTL_F)); do \
+	  verible-verilog-format --verify $$f > /dev/null 2>&1 || { echo "lint: $$f is not in verible format"; bad=1; }; \
+	done; exit $$bad
 	@echo "lint: pass"
 
 elab:

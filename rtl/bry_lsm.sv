@@ -61,8 +61,8 @@ module bry_lsm
 
   // Classify decoded flits
   assign flit_good = evt.fec_flit && !evt.fec_bad;
-  assign flit_bad = evt.fec_flit && evt.fec_bad;
-  assign rx_start = phy_rx_valid && phy_rx_sos && quiet_done;
+  assign flit_bad  = evt.fec_flit && evt.fec_bad;
+  assign rx_start  = phy_rx_valid && phy_rx_sos && quiet_done;
 
   // Ignore the receive side for QuietCycles after reset, so that flits sent to
   // this instance before its reset can never reach the new session
@@ -74,7 +74,7 @@ module bry_lsm
     end
   end
 
-  assign quiet_done = (quiet_count == QuietW'(QuietCycles));
+  assign quiet_done  = (quiet_count == QuietW'(QuietCycles));
 
   // Transmit in ALIGN and UP
   assign tx_run_next = (state_next == LsmAlign) || (state_next == LsmUp);

@@ -3,14 +3,14 @@
 interface bry_link_if;
   import bry_pkg::*;
 
-  logic        clear;
-  logic        open;
-  logic        data_ok;
-  logic        full_resend;
-  link_state_e state;
-  logic [3:0]  resp_weight;
-  logic [11:0] nak_holdoff;
-  logic [15:0] replay_timeout;
+  logic               clear;
+  logic               open;
+  logic               data_ok;
+  logic               full_resend;
+  link_state_e        state;
+  logic        [ 3:0] resp_weight;
+  logic        [11:0] nak_holdoff;
+  logic        [15:0] replay_timeout;
 
   modport src(
       output clear,

@@ -5,7 +5,7 @@ interface bry_rstage_if;
 
   logic    [MaxMsgBeats-1:0] valid;
   r_side_t [MaxMsgBeats-1:0] side;
-  logic    [DataW-1:0]       data;
+  logic    [      DataW-1:0] data;
   logic                      pop;
 
   modport src(output valid, output side, output data, input pop);

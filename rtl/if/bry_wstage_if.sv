@@ -6,8 +6,8 @@ interface bry_wstage_if;
   logic [MaxMsgBeats-1:0] valid;
   logic [MaxMsgBeats-1:0] last;
   logic [MaxMsgBeats-1:0] full;
-  logic [DataW-1:0]       data;
-  logic [StrbW-1:0]       strb;
+  logic [      DataW-1:0] data;
+  logic [      StrbW-1:0] strb;
   logic                   pop;
 
   modport src(output valid, output last, output full, output data, output strb, input pop);

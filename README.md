@@ -85,7 +85,7 @@ are installed into `build/venv` by the Makefile.
 | `make test ... DEPTH=128` | The same with other replay and reorder depths, in a simulator of its own |
 | `make test ... REORDER_DEPTH=128` | The same with another reorder depth alone |
 | `make coverage` | Line, branch and cover-point figures from the data that `make test` left |
-| `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds |
+| `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds, and the Verible format of every RTL file |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | `make model` | Murphi models |
 | `make formal PROOF=seq_order` | One SymbiYosys proof; without `PROOF`, all five |
