@@ -137,7 +137,8 @@ row says otherwise, the replay and reorder depths are the default 256.
 | `seq_order` proof | each sequenced flit is delivered once and in order, at sequence width 4 with 4-flit buffers | pass: unbounded by k-induction (smtbmc bitwuzla, induction length 10) at reorder depths 4 (284 s) and 2 (213 s), bounded at depth 31 (abc bmc3, 1,364 s and 1,166 s wall, 442 s and 382 s of processor time), covers reach a lost flit's release and the drop path, at load averages of 16 to 19 in the full `make formal` run. Alone: `bmc` 499 s, `bmc_drop` 396 s at load averages of 14 to 20 | `make formal PROOF=seq_order` |
 | `credit_bound` proof | no credit exceeds its buffer | pass: credit transport of two `bry_pack`, `bry_replay` and `bry_reorder` sides over the lossy channel unbounded by k-induction (111 s), assuming framing; framing from `bry_pack` to `bry_unpack` bounded at depth 14 (987 s wall, 331 s of processor time); covers reach an empty pool and a returned credit in every channel (168 s, 218 s), at load averages of 16 to 19 | `make formal PROOF=credit_bound` |
 | `resp_bound` proof | while the channel is clean, a pending response reaches its AXI port within a stated bound, at a stated depth | pass: one response leaves the near receive buffer at least every 33 cycles (34 at `s_axi`), bounded at depth 44 (608 s); credit returns within 13 cycles (383 s); covers reached (184 s), at load averages of 12 to 17 | `make formal PROOF=resp_bound` |
-| Proofs in CI | every proof of `formal/ci.list` passes within its limits | pass in `.ci/run` on six cores (`taskset -c 0-5`) in 1,815 s beside the mutants, the regression and a layout run, longest task `resp_bound` bmc 412 s against 1,020 s. Pass in two runs of the step alone in a six-slot job pool, 1,133 s and 922 s at load averages of 11 to 20, longest task `resp_bound` bmc 522 s against 1,020 s. In `.ci/run` held to two cores (`taskset -c 6,7`, before the present limits): pass in 2,587 s beside the mutants and the regression, longest task `resp_bound` bmc 305 s. CI runs both handshake proofs, `credit_bound` and `resp_bound` whole and `seq_order` with its bounded tasks at depth 24 | `make formal PROOF=formal/ci.list` |
+| Proofs in CI | every proof of `formal/ci.list` passes within its limits | pass in `.ci/run` on six cores (`taskset -c 0-5`) in 1,815 s beside the mutants, the regression and a layout run, longest task `resp_bound` bmc 412 s against 1,020 s. Pass in two runs of the step alone in a six-slot job pool, 1,133 s and 922 s at load averages of 11 to 20, longest task `resp_bound` bmc 522 s against 1,020 s. In `.ci/run` held to two cores (`taskset -c 6,7`) with the present limits: pass in 2,828 s beside the mutants and the regression, longest task `resp_bound` bmc 305 s against 1,020 s, `credit_bound` frame 259 s against 1,020 s. CI runs both handshake proofs, `credit_bound` and `resp_bound` whole and `seq_order` with its bounded tasks at depth 24 | `make formal PROOF=formal/ci.list` |
+| CI run time | aims at half an hour | 2,495 s (42 minutes) held to six cores, 4,299 s (72 minutes) held to two cores; both on a clean clone with an empty HOME, all seven steps passing, beside a layout run (see Known issues) | `bash .ci/run` |
 | Response bound in simulation | within N = 2 x (31 + C) cycles in every top-level test | `bry_link_resp_sva` in every direction: longest wait for a response 172 cycles against N = 2 x (31 + C) = 410 (`rand_traffic` seed 5 with errors), 624 against 1,436 in `reset_quiet`, measured when the regression had 55 runs; the checker is bound in all 65 top-level runs of the present list, which pass | `make test` |
 | Gate-level bring-up and reads | pass | pass: both instances reach `LINK_UP` after about 1,080 cycles, 64 of 64 R beats match 123 cycles after the reads start, 12 min 55 s (278 s to compile, 496 s to simulate), peak 11.1 GB | `make synth`, then `make gls` |
 | Gate-level control outputs after reset, from X | every control output known | pass: 36 control outputs of each instance known in the 8 cycles after reset (the READY and VALID outputs, the AXI response and request control fields, `apb_pready`, `apb_pslverr`, `phy_train_req`, `phy_tx_valid`, `phy_tx_sos`) | `make gls` |
@@ -146,7 +147,13 @@ row says otherwise, the replay and reorder depths are the default 256.
 | Layout of `bry_unpack_axq` at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC | pass with the present settings (pins two tracks apart, 30% utilization, 10% slew and capacitance margin): routed (29,925 nets), 0 DRC after 5 detailed-routing iterations (7,337 violations after the first), setup WNS +1,370.7 ps at WC (TNS 0) and +1,779.1 ps at BC, hold +63.9 ps at WC and +39.6 ps at BC (TNS 0), 31,835 cells, 0 slew and capacitance violations at WC and BC, 37 min, peak 11.5 GB | `make pnr UNIT=bry_unpack_axq` |
 | Layout of `bry_protect_tx` at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC | not closed in two attempts. Second attempt, pins one track apart, 30% utilization: routed (36,799 nets), 0 DRC after 8 detailed-routing iterations (8,413 violations after the first), setup WNS +1,905.4 ps at WC (TNS 0) and +2,419.4 ps at BC, hold +10.3 ps at WC and +10.8 ps at BC (TNS 0), 38,194 cells, 0 capacitance violations, but 3 slew violations at WC (CRC pins of the row 1 checker, 330.2 ps against 320 ps), 2 h 20 min, peak 16.7 GB (detailed routing, 5 threads, beside the CI and synthesis runs). The flow now repairs slew and capacitance with a 10% margin, which this run did not have. First attempt stopped for time 40% into the first detailed-routing pass | `make pnr UNIT=bry_protect_tx` |
 | Layout of `bry_reorder` at 320 MHz | routed, no DRC, no negative slack at WC and BC | not routed in two attempts. Second attempt, 6 um macro halo, 30% utilization: placement and clock tree passed (59,336 instances after 1,727 hold buffers, setup slack +279.2 ps and hold +10.0 ps after the clock tree, TNS 0). Global routing still had overflow, horizontal congestion next to the row banks, after 30 extra iterations (about three hours); the router then dropped the clock net's non-default rule and began a second round of 30, in which the run was stopped for time. First attempt, 2 um halo and 40% utilization: stopped in clock tree synthesis, when detailed placement could not legalize 6,329 hold buffers | `make pnr UNIT=bry_reorder` |
-| Layout of `bry_axi_mgr` at 320 MHz | routed, no DRC, no negative slack at WC and BC | not finished in two attempts. Second attempt, with the present settings and the machine to itself: placement, clock tree and global route passed (44,318 cells, 16 macros, no global-route overflow, at most 24.8% of a layer's tracks used, WC setup slack +1,239.2 ps and hold +27.2 ps estimated after global route). Detailed routing ended its first pass after 56 minutes with 8,900 violations at 15.9 GB, and was stopped for lack of time 40% into its second pass with 6,800 violations at 16.5 GB. The first attempt was killed for memory at 15.1 GB with other builds beside it | `make pnr UNIT=bry_axi_mgr` |
+| Layout of `bry_axi_mgr` at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC | pass on the third attempt, the first on a die sized from its 4,832 port pins (174 um square, pins two tracks apart, 10% slew and capacitance margin): routed (46,199 nets), 0 DRC after 5 detailed-routing iterations (8,815 violations after the first, 911 after the second), setup WNS +1,341.0 ps at WC (TNS 0) and +1,736.2 ps at BC, hold +33.5 ps at WC and +14.8 ps at BC (TNS 0), 49,406 cells with 4,187 hold buffers, 16 macros, 0 slew and capacitance violations at WC and BC, 1 h 12 min, peak 17.8 GB in the flow's logs (18.7 GB resident by `time -v`), beside a two-core CI run. The two earlier attempts, with pins one track apart on a die sized from 30% utilization, did not finish detailed routing (6,800 violations 40% into the second pass at 16.5 GB when stopped for time) | `make pnr UNIT=bry_axi_mgr` |
+
+The synthesis and gate-level figures were taken on the RTL before its send-window
+function and its Verible reformatting. The design that `syn/elab.ys` elaborates
+from the present RTL, written out as RTLIL and compared by hand, is identical to
+that of the earlier RTL apart from source-position attributes, so those figures
+stand for the present RTL.
 
 Layout runs one unit at a time through a flat-port wrapper in `syn/`, from the
 one `syn/config.mk` and `syn/bry_top.sdc` (`make pnr UNIT=bry_lsm`). Units of up
@@ -197,8 +204,8 @@ Results).
 ## Release status
 
 This is not version 1.0. A release needs every unit's layout to close at
-320 MHz under `make pnr`, and `bry_lsm`, `bry_unpack_bq` and `bry_unpack_axq`
-close so far. No data corruption or hang is known, and every feature is built
+320 MHz under `make pnr`, and `bry_lsm`, `bry_unpack_bq`, `bry_unpack_axq` and
+`bry_axi_mgr` close so far. No data corruption or hang is known, and every feature is built
 and tested at the top level.
 
 ## Known issues
@@ -213,10 +220,10 @@ a feature not yet complete.
 | Register map check | `reg_map` compares the testbench's register package and the Python model's table with `sw/bry_regs.h`. The header gives no masks for the counter registers, so their widths are not compared, and the RTL's own offsets are checked only by the `regs` test in simulation. |
 | `credit_bound`, `resp_bound` proofs | Both pass on narrow harnesses, with limits. The unbounded credit proof assumes framing from `bry_pack` to `bry_unpack`, which is proved to depth 14 only (about three flits); the receive buffers of the credit and response harnesses are counters that stand in for `bry_unpack`. The response bound is proved to depth 44, on a clean channel, with requests from one side and one ID bit; a planted fault that skips B in the credit rotation was not caught by the bound assertion within 41 steps (the credit-return assertion caught it). The full-width two-instance harness did not finish model preparation and was removed. Beyond these limits the bound checkers `bry_link_credit_sva` and `bry_link_resp_sva` check every top-level test. |
 | Mutants M21, M25 | Waived as equivalent and proved so by eqy, but the proofs are not part of CI and the mutant runner does not check that a cited proof passes. The registers around each changed line are left unmatched, so eqy proves that the mutant refines the unit from an undefined start of those registers, which is eqy's own rule and slightly weaker than the same power-up state for both. |
-| Layout | `bry_lsm`, `bry_unpack_bq` and `bry_unpack_axq` pass. `bry_axi_mgr`, `bry_reorder` and `bry_protect_tx` did not close in two attempts each. `bry_protect_tx` (best: routed with 0 DRC and no negative slack at WC and BC, but 3 slew violations at WC on CRC pins, 330.2 ps against 320 ps) ran before the 10% slew margin was set. `bry_axi_mgr` (best: global route with no overflow, WC setup +1,239.2 ps and hold +27.2 ps estimated, 6,800 routing violations 40% into the second detailed-routing pass at 16.5 GB when stopped for time) now has a die sized from its 4,832 pins at two tracks apart, and `bry_reorder` (best: clock tree passed with setup +279.2 ps and hold +10.0 ps, TNS 0; global routing left horizontal congestion beside the row banks) now has its tiles placed as columns facing routing channels. Both new floorplans were taken through placement only, so each unit still has its two further attempts to run. `bry_axi_sub`, `bry_pack`, `bry_replay`, `bry_protect_rx` and four other parts of `bry_unpack` (`parse`, `place`, `rbuf`, `wbuf`) have not been laid out. A unit of 30,000 to 60,000 cells needs two to four hours and 11 to 17 GB here, so one or two units fit in a working day beside other builds. |
+| Layout | `bry_lsm`, `bry_unpack_bq`, `bry_unpack_axq` and `bry_axi_mgr` pass. `bry_axi_mgr` closed on its third attempt, the first on its pin-sized die. `bry_protect_tx` did not close in two attempts (best: routed with 0 DRC and no negative slack at WC and BC, but 3 slew violations at WC on CRC pins, 330.2 ps against 320 ps) and ran before the 10% slew margin was set. `bry_reorder` did not route in two attempts (best: clock tree passed with setup +279.2 ps and hold +10.0 ps, TNS 0; global routing left horizontal congestion beside the row banks). It now has its tiles placed as columns facing routing channels, taken through global placement only, so it still has its two further attempts to run. `bry_axi_sub`, `bry_pack`, `bry_replay`, `bry_protect_rx` and four other parts of `bry_unpack` (`parse`, `place`, `rbuf`, `wbuf`) have not been laid out. A unit of 30,000 to 50,000 cells needs one to two and a half hours and 11 to 19 GB here, so at most one layout runs at a time. |
 | Layout settings | The port pin counts of the pin-sized dies are typed into `syn/config.mk`, and nothing checks them against the wrappers. `bry_unpack_place` is 10% utilized on its 242 um die, so its cells may gather far from its pins (not yet routed). On the `bry_reorder` floorplan the power grid step removed vias at 708 places on three M5 strap positions at the channel edges (PDN-0195), and the grid's connectivity there was not checked. On `bry_axi_sub` the top edge is 86% full of pin places though the die fits its pins overall. |
 | Synthesis limits | The netlist is not buffered before placement, so it has 390 slew and 95 capacitance violations, and hold at the fast corner is negative (-30 ps) on paths from input ports into macro write pins, which is left to layout. In the `bry_axi_mgr` layout the flow inserted 1,555 hold buffers and estimated +30.7 ps of hold slack after global route, but that run did not finish. `make synth` took 29 min 37 s beside other builds. |
-| CI time | `.ci/run` on a clean clone with an empty HOME, held to six cores (`taskset -c 0-5`) beside a two-core CI run and a layout run, passed in 2,495 s (42 minutes) against the half hour aimed at: simulators 1,141 s, then the regression 1,063 s, with the mutants (2,480 s) and the proofs (1,815 s) beside them. Held to two cores (`taskset -c 6,7`), the run before the mutant runner changes took 5,807 s (97 minutes) and failed: the baseline of `reorder_unit` in the mutant step reached its 2,700 s limit, which counted the time its runs waited for pool slots (it passed in the regression of the same run, and alone it needs 386 s of processor time). A second two-core run showed the pool idling on one core while a two-job mutant build held one slot and waited for the other. The runner now gives a pool-sharing unit testbench no outer limit and builds with one job on a pool under four slots. The two-core time with these changes is not measured yet. |
+| CI time | `.ci/run` aims at half an hour and takes longer. On a clean clone with an empty HOME, held to six cores (`taskset -c 0-5`) beside a two-core CI run and a layout run, it passed in 2,495 s (42 minutes): simulators 1,141 s, then the regression 1,063 s, with the mutants (2,480 s) and the proofs (1,815 s) beside them. Held to two cores (`taskset -c 6,7`) beside a layout run on the other six, it passed in 4,299 s (72 minutes): simulators 1,132 s, then the regression 3,140 s, with the mutants (3,142 s) and the proofs (2,828 s) beside them. That run was on the tree before the Verible format check joined `make lint`, which adds seconds. The two-core run needed two runner changes: a pool-sharing unit testbench has no outer wall-clock limit, which had counted its wait for slots, and mutants build with one compile job on a pool of fewer than four slots, where a two-job build held one slot while it waited for the other. |
 | Buffer sizes | The requirements size the replay and reorder buffers at 128 flits and the R and W buffers at 256 beats, each a 32 KiB SRAM macro. The block departs from all three. The replay and reorder depths default to 256 flits, because at 128 `replay_storm` missed its 97% target at seed 11 (96.99%, `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100 DEPTH=128`). The R and W buffers hold 512 beats, because with 256 beats of R credit the pool ran dry during every replay hold and `replay_storm` could not reach 97% (DR11 in `doc/design_review.rst`). Each buffer is built from several 8 KiB ASAP7 macros behind the RAM wrapper, because the flow's ASAP7 platform has no larger macro that the wrapper maps to. The depths are parameters and 128 flits remains legal. |
 | `replay_storm` at a reorder depth of 128 | With the send window of 256 against a reorder buffer of 128, the receiver drops flits that arrive too far ahead (97 to 364 a run in the earlier sweep) and asks for them again, and the efficiency falls below 97% at three of seven seeds (89.2% at worst), five before the resend-run changes. Both depths default to 256, where every seed run reaches the target. |
 | Seed dependence of the loss tests | `lost_flit`, `resend_corrupt`, `two_lost`, `range_nak_wrap` and `loss_ab` place their losses by construction, so a seed moves only the link-up time by a few cycles, and seeds 2 to 8 of the sweep gave the same figures. `double_loss` alternates between losses 20 and 60 flits apart. |
