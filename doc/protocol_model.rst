@@ -16,46 +16,87 @@ Running the models
 
 You run every check with ``make model``, which calls ``model/run.sh``. The script
 needs ``rumur`` and a C compiler. For each run it generates the verifier in
-``build/model/``, compiles it with ``cc -O2 -mcx16 -lpthread``, runs it for at
-most 300 s and prints one PASS or FAIL line. It exits non-zero unless every run
-completes with no error. ``THREADS`` (default 8) and ``LIMIT`` (default 300 s)
-can be set in the environment. The full log of a run is in
-``build/model/<run>.log``, and a failing run prints the error that stopped it.
+``build/model/``, compiles it with ``cc -O2 -mcx16 -lpthread`` and runs it
+within the run's own time limit. It then prints one PASS or FAIL line with the
+wall time, the processor time of the verifier's threads together, the one-minute
+load average and the limit. It exits non-zero unless every run completes with no
+error. The verifier runs ``THREADS`` threads, by default one per core that the
+script may use. The full log of a run is in ``build/model/<run>.log``, and a
+failing run prints the error that stopped it.
 
 The link model is checked in three runs, which differ only in the options at the
 top of the file. The script sets them with ``sed`` on a copy in ``build/model/``.
 
-.. list-table:: Runs and results (8 threads, 8-core build machine)
+.. list-table:: Runs and results (``make model``, 6 threads under ``taskset -c 0-5``)
    :header-rows: 1
 
    * - run
      - model and options
      - states
      - rules fired
-     - time
+     - wall time
+     - processor time
+     - load
+     - limit
    * - link_loss
      - bry_link.m as written: loss, NAK, SACK, holdoff, timeout, retrain, unbounded traffic, drain check
      - 1,123,965
      - 7,729,498
-     - 38 s
+     - 33 s
+     - 73 s
+     - 8.81
+     - 300 s
    * - link_reset
      - bry_link.m with peer reset, at most 3 DATA flits per session, no rotation folding
      - 217,967
      - 1,751,464
      - 7 s
+     - 13 s
+     - 9.10
+     - 300 s
    * - link_window
      - bry_link.m with 4 replay entries, no retrain, no drain check
      - 9,857,197
      - 58,029,400
-     - 122 s
+     - 125 s
+     - 429 s
+     - 12.14
+     - 1,320 s
    * - pipe
      - bry_pipe.m as written
      - 810,636
      - 3,950,736
-     - 76 s
+     - 82 s
+     - 131 s
+     - 9.82
+     - 420 s
 
-The times are the verifier's own. Generating and compiling add about 20 s per
-run, and the whole script takes about 5 minutes.
+The table gives one run of ``make model`` on the 8-core machine shared with
+other builds and a layout run, with every limit at 1,800 s. The load is the
+one-minute load average when the run ended. Generating and compiling add about
+20 s per run, which the limit does not include.
+
+Time limits
+~~~~~~~~~~~
+
+Every run has its own wall-clock limit, the second argument of its ``run`` line
+in ``model/run.sh``. The script fails a run before it generates the verifier if
+the run has no limit or a limit above 1,800 s. The limits follow the rule of the
+proofs (Formal verification, section Time limits): three times the run's
+processor time in the table, rounded up to a whole minute, with at least 300 s
+and at most 1,800 s. The processor time of a verifier with several threads is
+larger than its wall time on an idle machine, and close to its wall time when
+the verifier gets only one core of a loaded machine. A limit of three times the
+processor time therefore still lets a run finish on a third of one core.
+
+A model is sized to finish within five minutes, which the wall times in the
+table show. The limits do not check that size, and a model that grows past five
+minutes must still be cut down. Wall time grows with the load.
+``link_window`` took 122 s with 8 threads on a quieter machine and 245 s at
+load averages of 13 to 16. In an earlier ``make model`` run on a heavily loaded
+machine, when every run had a limit of 300 s, ``link_window`` was stopped at
+301 s and ``pipe`` at 300 s, while ``link_loss`` took 81 s and ``link_reset``
+24 s.
 
 Every run must also hit each ``cover`` statement in its model. A cover that is
 not hit fails the run, so a change that makes a case unreachable is noticed.
