@@ -48,6 +48,17 @@ A line marked ``known`` is a failing test that is listed in the known issues
 of the README. It runs and its result is printed, but its failure does not fail
 ``make test``. There is no such line at present.
 
+The unit testbench scripts limit the wall time of each of their own builds
+(30 minutes) and simulation runs (15 minutes). The limit starts once the build
+or run holds its slot in the job pool, so a wait for a slot does not count. A
+script that stops a build or run at its limit fails the test and exits with
+status 124, unless another run failed. The mutant runner reports such a row as
+a time-out and not as a kill, and runs the unit scripts with no limit of its
+own around them. Run alone with ``bash dv/unit/NAME/run.sh`` under ``taskset -c
+0-5`` at load averages of 8 to 9, the whole of ``pack_unit`` took 10 s,
+``protect_unit`` 31 s and ``reorder_unit`` 113 s (``UNIT_JOBS=3``), so no build
+or run came near its limit.
+
 Testbench
 ---------
 

@@ -68,14 +68,11 @@ run_against() {
   case "$name" in
     *_unit)
       seed=$(awk -v n="$name" '$1 == n {print $3; exit}' dv/tests/regress.list)
-      # A unit script that joins the job pool waits for slots inside it, so a wall-clock limit
-      # around it would count that wait. Such a script limits each of its runs once the run
-      # holds a slot, and is run here without an outer limit.
-      local limit=(timeout -k 30 "$test_limit")
-      grep -q pool_open "dv/unit/${name%_unit}/run.sh" && limit=()
+      # Run a unit script without a limit around it. The script limits each of its builds and
+      # runs on its own, and exits with 124 when one of them ran out of time and nothing failed.
+      # An outer limit would also count the time that a script in the job pool waits for slots.
       pool_take 1
-      RTL_DIR=$dir/rtl "${limit[@]}" bash "dv/unit/${name%_unit}/run.sh" \
-        "$dir/unit" "${seed:-1}" > "$log" 2>&1
+      RTL_DIR=$dir/rtl bash "dv/unit/${name%_unit}/run.sh" "$dir/unit" "${seed:-1}" > "$log" 2>&1
       status=$?
       pool_give 1
       timed_out "$status" && { echo timeout; return; }

@@ -9,6 +9,12 @@ venv="$build/venv"
 cases="$build/cases"
 seed="${2:-${SEED:-1}}"
 
+# Limit the lint, the build and the run on their own, so that a caller needs no limit around the script.
+# A build or run stopped at its limit is not a failure of the unit, and the script then exits
+# with 124.
+build_limit=1800
+run_limit=900
+
 rtl=(
   "$rtl_dir"/bry_pkg.sv
   "$rtl_dir"/bry_fec_pkg.sv
@@ -28,6 +34,16 @@ fail() {
   echo "$1"
   echo "0 passed, 1 failed"
   exit 1
+}
+
+stopped() {
+  echo "$1 stopped at its limit of $2 s"
+  echo "0 passed, 0 failed, 1 timed out"
+  exit 124
+}
+
+timed_out() {
+  [ "$1" -eq 124 ] || [ "$1" -eq 137 ]
 }
 
 cd "$root"
@@ -56,23 +72,30 @@ echo "writing flits with seed $seed"
 
 # Lint the unit
 echo "linting bry_protect"
-verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module bry_protect \
-  dv/unit/protect/lint.vlt "${rtl[@]}" || fail "lint failed"
+status=0
+timeout -k 30 "$build_limit" verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module bry_protect \
+  dv/unit/protect/lint.vlt "${rtl[@]}" || status=$?
+timed_out "$status" && stopped lint "$build_limit"
+[ "$status" -eq 0 ] || fail "lint failed"
 
 # Build the testbench
 echo "building testbench"
-verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+timeout -k 30 "$build_limit" verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
   --top-module bry_protect_tb -Mdir "$build/obj" -o Vbry_protect_tb \
   "${rtl[@]}" dv/sva/bry_protect_sva.sv dv/sva/bry_protect_rx_sva.sv dv/unit/protect/bry_protect_tb.sv \
-  > "$build/build.log" 2>&1 || { tail -30 "$build/build.log"; fail "build failed"; }
+  > "$build/build.log" 2>&1 || status=$?
+timed_out "$status" && stopped build "$build_limit"
+[ "$status" -eq 0 ] || { tail -30 "$build/build.log"; fail "build failed"; }
 
 # Run
 echo "running"
-"$build/obj/Vbry_protect_tb" +verilator+quiet "+cases=$cases" > "$build/sim.log" 2>&1 &
+timeout -k 30 "$run_limit" "$build/obj/Vbry_protect_tb" +verilator+quiet "+cases=$cases" \
+  > "$build/sim.log" 2>&1 &
 sim=$!
 tail -n +1 -f --pid=$sim "$build/sim.log" | grep -v -E '^[0-9]+ passed, [0-9]+ failed$|^- .*Verilog \$finish'
 wait $sim
 status=$?
+timed_out "$status" && stopped simulation "$run_limit"
 summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$build/sim.log" | tail -n 1)
 if [ -z "$summary" ]; then
   echo "simulation ended without a result (exit $status)"

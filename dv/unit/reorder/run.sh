@@ -13,6 +13,10 @@ fail() {
   exit 1
 }
 
+timed_out() {
+  [ "$1" -eq 124 ] || [ "$1" -eq 137 ]
+}
+
 # Refuse to pass without the unit
 if [ ! -f "$rtl/bry_reorder.sv" ]; then
   fail "error: $rtl/bry_reorder.sv does not exist, so bry_reorder has not been tested"
@@ -33,11 +37,17 @@ sizes=("full 10 128 0" "deep 10 256 256" "seq4 4 4 0" "seq5 5 4 0" "seq4d2 4 2 0
 source dv/job_pool.sh
 pool_open "${UNIT_JOBS:-4}"
 
+# Limit each build and run from the time it holds its slot, so that the wait for slots does not
+# count and a caller needs no limit around the script. A build or run stopped at its limit is not
+# a failure of the unit, and the script then exits with 124 unless another run failed.
+build_limit=1800
+run_limit=900
+
 # Build the sizes side by side
 build_one() {
   local name=$1 seq_w=$2 depth=$3 window=$4
-  verilator --binary --timing --assert -Wno-fatal -x-initial unique -x-assign unique \
-    --build-jobs 1 -CFLAGS -O0 --top-module bry_reorder_tb \
+  timeout -k 30 "$build_limit" verilator --binary --timing --assert -Wno-fatal -x-initial unique \
+    -x-assign unique --build-jobs 1 -CFLAGS -O0 --top-module bry_reorder_tb \
     -GSeqW="$seq_w" -GReorderDepth="$depth" -GSendWindow="$window" \
     -Mdir "$build/$name" -o Vbry_reorder_tb \
     "${sources[@]}" > "$build/$name.build.log" 2>&1
@@ -50,13 +60,31 @@ for size in "${sizes[@]}"; do
   pids+=("$!")
   echo "building $name: SeqW $seq_w, ReorderDepth $depth"
 done
+build_failed=()
+build_stopped=()
 for index in "${!sizes[@]}"; do
   read -r name _ <<< "${sizes[$index]}"
-  wait "${pids[$index]}" || { tail -30 "$build/$name.build.log"; fail "build of $name failed"; }
+  status=0
+  wait "${pids[$index]}" || status=$?
+  if timed_out "$status"; then
+    build_stopped+=("$name")
+  elif [ "$status" -ne 0 ]; then
+    build_failed+=("$name")
+  fi
 done
+for name in "${build_failed[@]}"; do
+  tail -30 "$build/$name.build.log"
+done
+[ "${#build_failed[@]}" -eq 0 ] || fail "build of ${build_failed[*]} failed"
+if [ "${#build_stopped[@]}" -gt 0 ]; then
+  echo "build of ${build_stopped[*]} stopped at its limit of $build_limit s"
+  echo "0 passed, 0 failed, 1 timed out"
+  exit 124
+fi
 
 passed=0
 failed=0
+stopped=0
 failures=()
 runs=()
 
@@ -70,7 +98,7 @@ run_one() {
   local size=$1 test=$2 seed=$3
   shift 3
   local log="$build/logs/${size}_${test}_${seed}.log"
-  timeout 900 "$build/$size/Vbry_reorder_tb" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+  timeout -k 30 "$run_limit" "$build/$size/Vbry_reorder_tb" +verilator+seed+"$seed" +verilator+rand+reset+2 \
     +test="$test" +seed="$seed" "$@" > "$log" 2>&1
   echo "$?" > "$log.status"
 }
@@ -84,7 +112,10 @@ report() {
   echo "running $test seed $seed at size $size"
   grep -E "^(ERROR|state:|rate:|random: done|checked:|model:|clear:|reset:|%Error)" "$log" \
     | head -n 40 | sed 's/^/  /'
-  if [ "$status" = 0 ] && grep -q "^PASS" "$log"; then
+  if [ "$status" = 124 ] || [ "$status" = 137 ]; then
+    stopped=$((stopped + 1))
+    echo "  stopped at its limit of $run_limit s (log $log)"
+  elif [ "$status" = 0 ] && grep -q "^PASS" "$log"; then
     passed=$((passed + 1))
     echo "  pass"
   else
@@ -172,5 +203,10 @@ for entry in "${runs[@]}"; do
 done
 
 [ "$failed" -eq 0 ] || echo "failed: ${failures[*]}"
-echo "$passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+if [ "$stopped" -gt 0 ]; then
+  echo "$passed passed, $failed failed, $stopped timed out"
+else
+  echo "$passed passed, $failed failed"
+fi
+[ "$failed" -eq 0 ] || exit 1
+[ "$stopped" -eq 0 ] || exit 124

@@ -47,8 +47,9 @@ ALL=1 BUILD=build bash dv/mutants/run.sh
 
 For each row, run.sh copies rtl/ to $BUILD/mutants/<id>/rtl, checks that the line still reads as the
 old text and swaps in the new text with the same indentation. A unit row runs that unit's run.sh
-with RTL_DIR pointing at the copy. A top-level row builds the two-instance testbench from the copy
-with the Makefile's Verilator options (the C++ is compiled at -O0) and runs dv/run_test.sh with the
+with RTL_DIR pointing at the copy and with no time limit around it, because the unit script limits
+each of its own builds and runs. A top-level row builds the two-instance testbench from the copy
+with the runner's own Verilator options (the evaluation code is compiled at -Og) and runs dv/run_test.sh with the
 seed and error rates from dv/tests/regress.list. Before the rows, the unmodified design runs every
 test once, and the script stops if any of them fails. Up to four rows run at a time.
 
@@ -59,9 +60,16 @@ test once, and the script stops if any of them fails. Up to four rows run at a t
 | killed | the test fails, an assertion fires or the testbench watchdog ends it | yes |
 | survived | the test passes | no |
 | no build | the copy does not compile | no |
-| timeout | the build ran past 30 minutes, or the test past 45 minutes, of wall-clock time | no |
+| timeout | a wall-clock limit stopped a build or run, and no run of the test failed | no |
 | line gone | the line no longer holds the old text | no |
 | no test | the row names no test yet | no |
+
+A top-level build is stopped after 30 minutes of wall-clock time (60 minutes when it builds with one
+compile job) and a top-level test after 45 minutes. A unit testbench script stops each of its own
+builds and runs at the limits given in Verification, section Running the tests, and exits with
+status 124 when it stopped one and no run failed. The time that a unit build or run waits for a slot
+of the job pool does not count against its limit. The cycle watchdog of a testbench is not a
+wall-clock limit, and a test that it ends is killed.
 
 The script exits non-zero when any row it ran was not killed, unless known.list names that row with
 a one-line reason (`M12 reason`). A survivor must either get a test that kills it or be shown to be
