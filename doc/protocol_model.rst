@@ -16,48 +16,80 @@ Running the models
 
 You run every check with ``make model``, which calls ``model/run.sh``. The script
 needs ``rumur`` and a C compiler. For each run it generates the verifier in
-``build/model/``, compiles it with ``cc -O2 -mcx16 -lpthread``, runs it for at
-most 300 s and prints one PASS or FAIL line. It exits non-zero unless every run
-completes with no error. ``THREADS`` (default 8) and ``LIMIT`` (default 300 s)
-can be set in the environment. The full log of a run is in
-``build/model/<run>.log``, and a failing run prints the error that stopped it.
+``build/model/``, compiles it with ``cc -O2 -mcx16 -lpthread`` and runs it
+within the run's own time limit. It then prints one PASS or FAIL line with the
+wall time, the processor time of the verifier's threads together, the one-minute
+load average and the limit. It exits non-zero unless every run completes with no
+error. The verifier runs ``THREADS`` threads, by default one per core that the
+script may use. The full log of a run is in ``build/model/<run>.log``, and a
+failing run prints the error that stopped it.
 
 The link model is checked in three runs, which differ only in the options at the
 top of the file. The script sets them with ``sed`` on a copy in ``build/model/``.
 
-.. list-table:: Runs and results (8 threads, 8-core build machine)
+.. list-table:: Runs and results (``make model``, 6 threads under ``taskset -c 0-5``)
    :header-rows: 1
 
    * - run
      - model and options
      - states
      - rules fired
-     - time
+     - wall time
+     - processor time
+     - load
+     - limit
    * - link_loss
      - bry_link.m as written: loss, NAK, SACK, holdoff, timeout, retrain, unbounded traffic, drain check
      - 1,123,965
      - 7,729,498
-     - 38 s
+     - 33 s
+     - 73 s
+     - 8.81
+     - 300 s
    * - link_reset
      - bry_link.m with peer reset, at most 3 DATA flits per session, no rotation folding
      - 217,967
      - 1,751,464
      - 7 s
+     - 13 s
+     - 9.10
+     - 300 s
    * - link_window
      - bry_link.m with 4 replay entries, no retrain, no drain check
      - 9,857,197
      - 58,029,400
-     - 122 s
+     - 125 s
+     - 429 s
+     - 12.14
+     - 300 s
    * - pipe
      - bry_pipe.m as written
      - 810,636
      - 3,950,736
-     - 76 s
+     - 82 s
+     - 131 s
+     - 9.82
+     - 300 s
 
-The times are the verifier's own, from ``make model`` on a machine with little
-other load. At load averages of 13 to 16 the same runs took 57 s, 9 s, 245 s
-and 110 s. Generating and compiling add about 20 s per run, and the whole
-script takes about 5 minutes.
+The table gives one run of ``make model`` on the 8-core machine shared with
+other builds and a layout run, taken with the limits raised to 1,800 s. The load
+is the one-minute load average when the run ended. Generating and compiling add
+about 20 s per run, which the limit does not include.
+
+Time limits
+~~~~~~~~~~~
+
+A model must finish within five minutes, and a model that runs longer is cut
+down. Every run therefore has a wall-clock limit of 300 s, the second argument
+of its ``run`` line in ``model/run.sh``. The script fails a run before it
+generates the verifier if the run has no limit or a limit above 300 s, and a
+run stopped at its limit fails.
+
+Wall time grows with the load, so ``make model`` can fail on a loaded machine.
+``link_window`` took 122 s with 8 threads on a quieter machine, 125 s with 6
+threads at a load average of 12 and 245 s at load averages of 13 to 16. In a
+run on a heavily loaded machine ``link_window`` was stopped at 301 s and
+``pipe`` at 300 s, while ``link_loss`` took 81 s and ``link_reset`` 24 s.
 
 Every run must also hit each ``cover`` statement in its model. A cover that is
 not hit fails the run, so a change that makes a case unreachable is noticed.
