@@ -127,7 +127,7 @@ row says otherwise, the replay and reorder depths are the default 256.
 | Cover points | every point hit | 106 of 107 hit, 1 excluded with its reason in `dv/coverage.vlt` (`c_b_full`, unreachable) | `make coverage` |
 | Mutants | every row killed or waived, at most two waived | 30 rows: the 28 rows of `dv/mutants/ci.list` killed, M21 and M25 waived | `make mutants` |
 | Waived mutants | proved equivalent by eqy or mcy | M21: 93 of 93 partitions proved (k-induction, depth 2 or 6), 344 s. M25: 133 of 133 proved at depth 2, 472 s. The control rows, which change a valid flag's reset value, are found not equivalent with a trace | `make formal PROOF=m21_eq`, `PROOF=m25_eq`, `PROOF=m21_control`, `PROOF=m25_control` |
-| Murphi models | pass, under 5 minutes each | 4 runs pass: `link_loss` 57 s, `link_reset` 9 s, `link_window` 245 s, `pipe` 110 s, at load averages of 13 to 16 (`link_window` took 122 s on a quieter machine) | `make model` |
+| Murphi models | pass, under 5 minutes each | 4 runs pass: `link_loss` 33 s, `link_reset` 7 s, `link_window` 125 s, `pipe` 82 s (73, 13, 429 and 131 s of processor time, 6 threads, load averages of 8.8 to 12.1, taken with the limits raised to 1,800 s for the measurement); 57 s, 9 s, 245 s and 110 s at load averages of 13 to 16, and `link_window` 122 s on a quieter machine | `make model` |
 | Synthesis, slow corner (WC), 3.125 ns | no negative slack | worst setup slack +223.0 ps (W staging macro enable in `bry_axi_sub`, from the R staging read pointer of `bry_axi_mgr` through `bry_pack`), TNS 0. Per unit: `bry_axi_mgr` +362.4 ps, `bry_replay` +617.5 ps, `bry_pack` +1,078.9 ps, `bry_reorder` +1,142.1 ps, `bry_unpack` +1,318.3 ps, ports +1,406.2 ps, `bry_lsm` +1,907.6 ps, `bry_protect` +2,212.0 ps. 29 min 37 s, peak 2.3 GB | `make synth` |
 | Hold at the fast corner (BC), before buffering | checked | -30.0 ps, TNS -65,280 ps, only on paths from `m_axi_rdata`, `s_axi_wdata` and `s_axi_wstrb` into staging macro write pins (2,176 endpoints: 1,024 in the R staging of `bry_axi_mgr`, 1,152 in the W staging of `bry_axi_sub`), left to the hold repair of layout. Every other path +1.76 ps or more (`bry_reorder` bank write data), the other units +21.1 ps or more. 390 slew and 95 capacitance violations before buffering | `make synth`; the endpoint count from an OpenSTA query of every negative hold endpoint on the same netlist |
 | Cells and area after synthesis | none stated | 576,770 cells, 164,482.4 um^2 | `make synth` |
@@ -216,14 +216,14 @@ a feature not yet complete.
 | Item | Status and reason |
 |---|---|
 | Proof time limits | Every proof task has a wall-clock limit of three times its largest measured processor time, at least 300 s and at most 1,800 s, in its `.sby` file. On this shared machine a task took 1.1 to 3.1 times its processor time, and in the full `make formal` run `seq_order` `bmc` and `bmc_drop` and `credit_bound` `frame` ended 16 s, 34 s and 33 s short of the limits later set from that run (load averages of 16 to 17, three tasks at a time). At a load average near 17 or above they can still time out. `FORMAL_JOBS=1` gives each task more of the machine. The mutant equivalence proofs (`m21_eq`, `m25_eq`) keep one eqy limit of 1,800 s for the whole proof rather than a limit from their measured time. |
-| Murphi model time limit | `make model` stops each model at 300 s of wall time. `link_window` took 122 s on a quieter machine and 245 s at load averages of 13 to 16, and timed out at 301 s in a run at lowered priority (nice 10) at a load average of about 17, so `make model` can fail on a loaded machine. |
+| Murphi model time limit | `make model` stops each model at 300 s of wall time, the five minutes within which a model must run. Wall time grows with the load: `link_window` took 122 s on a quieter machine and 245 s at load averages of 13 to 16, and in a run at lowered priority (nice 10) at a load average of about 17 `link_window` and `pipe` were stopped at 301 s and 300 s, so `make model` can fail on a loaded machine. |
 | Register map check | `reg_map` compares the testbench's register package and the Python model's table with `sw/bry_regs.h`. The header gives no masks for the counter registers, so their widths are not compared, and the RTL's own offsets are checked only by the `regs` test in simulation. |
 | `credit_bound`, `resp_bound` proofs | Both pass on narrow harnesses, with limits. The unbounded credit proof assumes framing from `bry_pack` to `bry_unpack`, which is proved to depth 14 only (about three flits); the receive buffers of the credit and response harnesses are counters that stand in for `bry_unpack`. The response bound is proved to depth 44, on a clean channel, with requests from one side and one ID bit; a planted fault that skips B in the credit rotation was not caught by the bound assertion within 41 steps (the credit-return assertion caught it). The full-width two-instance harness did not finish model preparation and was removed. Beyond these limits the bound checkers `bry_link_credit_sva` and `bry_link_resp_sva` check every top-level test. |
 | Mutants M21, M25 | Waived as equivalent and proved so by eqy, but the proofs are not part of CI and the mutant runner does not check that a cited proof passes. The registers around each changed line are left unmatched, so eqy proves that the mutant refines the unit from an undefined start of those registers, which is eqy's own rule and slightly weaker than the same power-up state for both. |
 | Layout | `bry_lsm`, `bry_unpack_bq`, `bry_unpack_axq` and `bry_axi_mgr` pass. `bry_axi_mgr` closed on its third attempt, the first on its pin-sized die. `bry_protect_tx` did not close in two attempts (best: routed with 0 DRC and no negative slack at WC and BC, but 3 slew violations at WC on CRC pins, 330.2 ps against 320 ps) and ran before the 10% slew margin was set. `bry_reorder` did not route in two attempts (best: clock tree passed with setup +279.2 ps and hold +10.0 ps, TNS 0; global routing left horizontal congestion beside the row banks). It now has its tiles placed as columns facing routing channels, taken through global placement only, so it still has its two further attempts to run. `bry_axi_sub`, `bry_pack`, `bry_replay`, `bry_protect_rx` and four other parts of `bry_unpack` (`parse`, `place`, `rbuf`, `wbuf`) have not been laid out. A unit of 30,000 to 50,000 cells needs one to two and a half hours and 11 to 19 GB here, so at most one layout runs at a time. |
 | Layout settings | The port pin counts of the pin-sized dies are typed into `syn/config.mk`, and nothing checks them against the wrappers. `bry_unpack_place` is 10% utilized on its 242 um die, so its cells may gather far from its pins (not yet routed). On the `bry_reorder` floorplan the power grid step removed vias at 708 places on three M5 strap positions at the channel edges (PDN-0195), and the grid's connectivity there was not checked. On `bry_axi_sub` the top edge is 86% full of pin places though the die fits its pins overall. |
 | Synthesis limits | The netlist is not buffered before placement, so it has 390 slew and 95 capacitance violations, and hold at the fast corner is negative (-30 ps) on paths from input ports into macro write pins, which is left to layout. In the `bry_axi_mgr` layout the flow inserted 1,555 hold buffers and estimated +30.7 ps of hold slack after global route, but that run did not finish. `make synth` took 29 min 37 s beside other builds. |
-| CI time | `.ci/run` aims at half an hour and takes longer. On a clean clone with an empty HOME, held to six cores (`taskset -c 0-5`) beside a two-core CI run and a layout run, it passed in 2,495 s (42 minutes): simulators 1,141 s, then the regression 1,063 s, with the mutants (2,480 s) and the proofs (1,815 s) beside them. Held to two cores (`taskset -c 6,7`) beside a layout run on the other six, it passed in 4,299 s (72 minutes): simulators 1,132 s, then the regression 3,140 s, with the mutants (3,142 s) and the proofs (2,828 s) beside them. That run was on the tree before the Verible format check joined `make lint`, which adds seconds. The two-core run needed two runner changes: a pool-sharing unit testbench has no outer wall-clock limit, which had counted its wait for slots, and mutants build with one compile job on a pool of fewer than four slots, where a two-job build held one slot while it waited for the other. |
+| CI time | `.ci/run` aims at half an hour and takes longer. On a clean clone with an empty HOME, held to six cores (`taskset -c 0-5`) beside a two-core CI run and a layout run, it passed in 2,495 s (42 minutes): simulators 1,141 s, then the regression 1,063 s, with the mutants (2,480 s) and the proofs (1,815 s) beside them. Held to two cores (`taskset -c 6,7`) beside a layout run on the other six, it passed in 4,299 s (72 minutes): simulators 1,132 s, then the regression 3,140 s, with the mutants (3,142 s) and the proofs (2,828 s) beside them. That run was on the tree before the Verible format check joined `make lint`, which adds seconds. The two-core run needed two runner changes: no unit testbench has an outer wall-clock limit, which had counted the wait of `reorder_unit` for pool slots, and mutants build with one compile job on a pool of fewer than four slots, where a two-job build held one slot while it waited for the other. Each unit script now limits its own builds (30 minutes) and runs (15 minutes) from the time they hold a slot and reports a stopped one as a time-out, never a kill. That change came after the two-core run. |
 | Buffer sizes | The requirements size the replay and reorder buffers at 128 flits and the R and W buffers at 256 beats, each a 32 KiB SRAM macro. The block departs from all three. The replay and reorder depths default to 256 flits, because at 128 `replay_storm` missed its 97% target at seed 11 (96.99%, `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100 DEPTH=128`). The R and W buffers hold 512 beats, because with 256 beats of R credit the pool ran dry during every replay hold and `replay_storm` could not reach 97% (DR11 in `doc/design_review.rst`). Each buffer is built from several 8 KiB ASAP7 macros behind the RAM wrapper, because the flow's ASAP7 platform has no larger macro that the wrapper maps to. The depths are parameters and 128 flits remains legal. |
 | `replay_storm` at a reorder depth of 128 | With the send window of 256 against a reorder buffer of 128, the receiver drops flits that arrive too far ahead (97 to 364 a run in the earlier sweep) and asks for them again, and the efficiency falls below 97% at three of seven seeds (89.2% at worst), five before the resend-run changes. Both depths default to 256, where every seed run reaches the target. |
 | Seed dependence of the loss tests | `lost_flit`, `resend_corrupt`, `two_lost`, `range_nak_wrap` and `loss_ab` place their losses by construction, so a seed moves only the link-up time by a few cycles, and seeds 2 to 8 of the sweep gave the same figures. `double_loss` alternates between losses 20 and 60 flits apart. |
