@@ -145,6 +145,7 @@ row says otherwise, the replay and reorder depths are the default 256.
 | Layout of `bry_lsm` at 320 MHz | routed, no DRC, no negative slack at WC and BC | pass with the present settings: routed (15,027 nets), 0 DRC, setup WNS +1,050.7 ps at WC (TNS 0) and +1,489.5 ps at BC, hold +10.5 ps at WC and +12.6 ps at BC, 13,775 cells, 0 slew and capacitance violations, 1 h 08 min, peak 5.4 GB | `make pnr UNIT=bry_lsm` |
 | Layout of `bry_unpack_bq` at 320 MHz | routed, no DRC, no negative slack at WC and BC | pass: routed (3,977 nets), 0 DRC, setup WNS +1,761.4 ps at WC (TNS 0) and +1,819.4 ps at BC, hold +61.9 ps at WC and +39.8 ps at BC, 4,393 cells, 0 slew and capacitance violations, 16 min, peak 2.7 GB | `make pnr UNIT=bry_unpack_bq` |
 | Layout of `bry_unpack_axq` at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC | pass with the present settings (pins two tracks apart, 30% utilization, 10% slew and capacitance margin): routed (29,925 nets), 0 DRC after 5 detailed-routing iterations (7,337 violations after the first), setup WNS +1,370.7 ps at WC (TNS 0) and +1,779.1 ps at BC, hold +63.9 ps at WC and +39.6 ps at BC (TNS 0), 31,835 cells, 0 slew and capacitance violations at WC and BC, 37 min, peak 11.5 GB | `make pnr UNIT=bry_unpack_axq` |
+| Layout of `bry_unpack_parse` at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC | pass with the present settings (die sized from its 3,872 port pins, 140 um square, pins two tracks apart, 10% slew and capacitance margin): routed (38,240 nets), 0 DRC after 8 detailed-routing iterations (9,021 violations after the first, 974 after the second), setup WNS +1,088.8 ps at WC (TNS 0) and +1,967.6 ps at BC, hold +39.1 ps at WC and +17.2 ps at BC (TNS 0), 38,992 cells, 0 slew and capacitance violations at WC and BC, 1 h 01 min, peak 15.0 GB in the flow's logs (15.8 GB resident by `time -v`). An earlier run with the same settings was stopped for time in detailed routing | `make pnr UNIT=bry_unpack_parse` |
 | Layout of `bry_protect_tx` at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC | not closed in two attempts. Second attempt, pins one track apart, 30% utilization: routed (36,799 nets), 0 DRC after 8 detailed-routing iterations (8,413 violations after the first), setup WNS +1,905.4 ps at WC (TNS 0) and +2,419.4 ps at BC, hold +10.3 ps at WC and +10.8 ps at BC (TNS 0), 38,194 cells, 0 capacitance violations, but 3 slew violations at WC (CRC pins of the row 1 checker, 330.2 ps against 320 ps), 2 h 20 min, peak 16.7 GB (detailed routing, 5 threads, beside the CI and synthesis runs). The flow now repairs slew and capacitance with a 10% margin, which this run did not have. First attempt stopped for time 40% into the first detailed-routing pass | `make pnr UNIT=bry_protect_tx` |
 | Layout of `bry_reorder` at 320 MHz | routed, no DRC, no negative slack at WC and BC | not routed in two attempts. Second attempt, 6 um macro halo, 30% utilization: placement and clock tree passed (59,336 instances after 1,727 hold buffers, setup slack +279.2 ps and hold +10.0 ps after the clock tree, TNS 0). Global routing still had overflow, horizontal congestion next to the row banks, after 30 extra iterations (about three hours); the router then dropped the clock net's non-default rule and began a second round of 30, in which the run was stopped for time. First attempt, 2 um halo and 40% utilization: stopped in clock tree synthesis, when detailed placement could not legalize 6,329 hold buffers | `make pnr UNIT=bry_reorder` |
 | Layout of `bry_axi_mgr` at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC | pass on the third attempt, the first on a die sized from its 4,832 port pins (174 um square, pins two tracks apart, 10% slew and capacitance margin): routed (46,199 nets), 0 DRC after 5 detailed-routing iterations (8,815 violations after the first, 911 after the second), setup WNS +1,341.0 ps at WC (TNS 0) and +1,736.2 ps at BC, hold +33.5 ps at WC and +14.8 ps at BC (TNS 0), 49,406 cells with 4,187 hold buffers, 16 macros, 0 slew and capacitance violations at WC and BC, 1 h 12 min, peak 17.8 GB in the flow's logs (18.7 GB resident by `time -v`), beside a two-core CI run. The two earlier attempts, with pins one track apart on a die sized from 30% utilization, did not finish detailed routing (6,800 violations 40% into the second pass at 16.5 GB when stopped for time) | `make pnr UNIT=bry_axi_mgr` |
@@ -204,8 +205,8 @@ Results).
 ## Release status
 
 This is not version 1.0. A release needs every unit's layout to close at
-320 MHz under `make pnr`, and `bry_lsm`, `bry_unpack_bq`, `bry_unpack_axq` and
-`bry_axi_mgr` close so far. No data corruption or hang is known, and every feature is built
+320 MHz under `make pnr`, and `bry_lsm`, `bry_axi_mgr`, `bry_unpack_bq`,
+`bry_unpack_axq` and `bry_unpack_parse` close so far. No data corruption or hang is known, and every feature is built
 and tested at the top level.
 
 ## Known issues
@@ -220,7 +221,7 @@ a feature not yet complete.
 | Register map check | `reg_map` compares the testbench's register package and the Python model's table with `sw/bry_regs.h`. The header gives no masks for the counter registers, so their widths are not compared, and the RTL's own offsets are checked only by the `regs` test in simulation. |
 | `credit_bound`, `resp_bound` proofs | Both pass on narrow harnesses, with limits. The unbounded credit proof assumes framing from `bry_pack` to `bry_unpack`, which is proved to depth 14 only (about three flits); the receive buffers of the credit and response harnesses are counters that stand in for `bry_unpack`. The response bound is proved to depth 44, on a clean channel, with requests from one side and one ID bit; a planted fault that skips B in the credit rotation was not caught by the bound assertion within 41 steps (the credit-return assertion caught it). The full-width two-instance harness did not finish model preparation and was removed. Beyond these limits the bound checkers `bry_link_credit_sva` and `bry_link_resp_sva` check every top-level test. |
 | Mutants M21, M25 | Waived as equivalent and proved so by eqy, but the proofs are not part of CI and the mutant runner does not check that a cited proof passes. The registers around each changed line are left unmatched, so eqy proves that the mutant refines the unit from an undefined start of those registers, which is eqy's own rule and slightly weaker than the same power-up state for both. |
-| Layout | `bry_lsm`, `bry_unpack_bq`, `bry_unpack_axq` and `bry_axi_mgr` pass. `bry_axi_mgr` closed on its third attempt, the first on its pin-sized die. `bry_protect_tx` did not close in two attempts (best: routed with 0 DRC and no negative slack at WC and BC, but 3 slew violations at WC on CRC pins, 330.2 ps against 320 ps) and ran before the 10% slew margin was set. `bry_reorder` did not route in two attempts (best: clock tree passed with setup +279.2 ps and hold +10.0 ps, TNS 0; global routing left horizontal congestion beside the row banks). It now has its tiles placed as columns facing routing channels, taken through global placement only, so it still has its two further attempts to run. `bry_axi_sub`, `bry_pack`, `bry_replay`, `bry_protect_rx` and four other parts of `bry_unpack` (`parse`, `place`, `rbuf`, `wbuf`) have not been laid out. A unit of 30,000 to 50,000 cells needs one to two and a half hours and 11 to 19 GB here, so at most one layout runs at a time. |
+| Layout | `bry_lsm`, `bry_axi_mgr`, `bry_unpack_bq`, `bry_unpack_axq` and `bry_unpack_parse` pass. `bry_axi_mgr` closed on its third attempt, the first on its pin-sized die. `bry_protect_tx` did not close in two attempts (best: routed with 0 DRC and no negative slack at WC and BC, but 3 slew violations at WC on CRC pins, 330.2 ps against 320 ps) and ran before the 10% slew margin was set. `bry_reorder` did not route in two attempts (best: clock tree passed with setup +279.2 ps and hold +10.0 ps, TNS 0; global routing left horizontal congestion beside the row banks). It now has its tiles placed as columns facing routing channels, taken through global placement only, so it still has its two further attempts to run. `bry_axi_sub`, `bry_pack`, `bry_replay`, `bry_protect_rx` and three other parts of `bry_unpack` (`place`, `rbuf`, `wbuf`) have not been laid out. A unit of 30,000 to 50,000 cells needs one to two and a half hours and 11 to 19 GB here, so at most one layout runs at a time. |
 | Layout settings | The port pin counts of the pin-sized dies are typed into `syn/config.mk`, and nothing checks them against the wrappers. `bry_unpack_place` is 10% utilized on its 242 um die, so its cells may gather far from its pins (not yet routed). On the `bry_reorder` floorplan the power grid step removed vias at 708 places on three M5 strap positions at the channel edges (PDN-0195), and the grid's connectivity there was not checked. On `bry_axi_sub` the top edge is 86% full of pin places though the die fits its pins overall. |
 | Synthesis limits | The netlist is not buffered before placement, so it has 390 slew and 95 capacitance violations, and hold at the fast corner is negative (-30 ps) on paths from input ports into macro write pins, which is left to layout. In the `bry_axi_mgr` layout the flow inserted 1,555 hold buffers and estimated +30.7 ps of hold slack after global route, but that run did not finish. `make synth` took 29 min 37 s beside other builds. |
 | CI time | `.ci/run` aims at half an hour and takes longer. On a clean clone with an empty HOME, held to six cores (`taskset -c 0-5`) beside a two-core CI run and a layout run, it passed in 2,495 s (42 minutes): simulators 1,141 s, then the regression 1,063 s, with the mutants (2,480 s) and the proofs (1,815 s) beside them. Held to two cores (`taskset -c 6,7`) beside a layout run on the other six, it passed in 4,299 s (72 minutes): simulators 1,132 s, then the regression 3,140 s, with the mutants (3,142 s) and the proofs (2,828 s) beside them. That run was on the tree before the Verible format check joined `make lint`, which adds seconds. The two-core run needed two runner changes: no unit testbench has an outer wall-clock limit, which had counted the wait of `reorder_unit` for pool slots, and mutants build with one compile job on a pool of fewer than four slots, where a two-job build held one slot while it waited for the other. Each unit script now limits its own builds (30 minutes) and runs (15 minutes) from the time they hold a slot and reports a stopped one as a time-out, never a kill. That change came after the two-core run. |
