@@ -78,6 +78,8 @@ lint:
 	slang -q -f $(RTL_F) --top bry_top
 	@echo "lint: slang synthesis build"
 	slang -q -DSYNTHESIS -DBRY_ASAP7_MACROS -f $(RTL_F) syn/bry_macros_bb.sv --top bry_top
+	@echo "lint: layout pin counts of syn/config.mk against the wrappers"
+	python3 syn/check_pins.py
 	@echo "lint: pass"
 
 elab:
