@@ -102,7 +102,8 @@ def port_bits(unit, settings, work):
         if os.path.exists(log):
             with open(log, errors="replace") as text:
                 lines = text.read().splitlines()
-        shown = [line for line in lines if "error" in line.lower()] or lines
+        shown = [line for line in lines
+                 if ": error:" in line or line.startswith(("ERROR", "Build failed"))] or lines
         shown = "\n".join(shown[-10:])
         raise PinError(f"{top} did not elaborate (yosys exit {result.returncode}):\n{shown}")
     try:
@@ -237,9 +238,11 @@ def main():
                 if ratio < PLACES_PER_PIN:
                     errors.append(f"{unit}: the die rule puts it in BRY_PORT_PINS "
                                   f"({ratio:.2f} places per pin at 30%), but it is not listed")
+            elif not die and smallest_area(pins) > 0:
+                print(f"pins: {unit} would need a pin-sized die below {smallest_area(pins):,.0f} "
+                      f"um2 of cells and macros (not evaluated, no synthesis report)")
             elif not die:
-                print(f"pins: {unit} needs a pin-sized die below {smallest_area(pins):,.0f} um2 "
-                      f"of cells and macros, not evaluated without a synthesis report")
+                print(f"pins: {unit} has enough pin places on a 30% utilized die of any size")
 
     # Report
     print(f"pins: {agreed} of {len(listed)} listed units agree with their wrappers, "
