@@ -102,4 +102,10 @@ export MACRO_PLACEMENT_TCL = $(BRY_ROOT)/syn/bry_reorder_macros.tcl
 # Keep the 3,117 pins off the sides so that the slot buses run along the
 # channels and never across the columns
 export PLACE_PINS_ARGS += -exclude left:* -exclude right:*
+# Stop at the grid step if a supply net misses a tile or a row. Three VDD
+# straps overlap the start of the channel rows by 0.012 um, where the grid
+# step removes their vias to M2 (PDN-0195), and two VSS straps overlap the
+# ends of tile pins by 0.02 um, where it places no via (PDN-0110). The next
+# strap of each net still reaches every row and tile.
+export POST_PDN_TCL = $(BRY_ROOT)/syn/supply_check.tcl
 endif
