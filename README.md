@@ -231,7 +231,7 @@ a feature not yet complete.
 | `credit_bound`, `resp_bound` proofs | Both pass on narrow harnesses, with limits. The unbounded credit proof assumes framing from `bry_pack` to `bry_unpack`, which is proved to depth 14 only (about three flits); the receive buffers of the credit and response harnesses are counters that stand in for `bry_unpack`. The response bound is proved to depth 44, on a clean channel, with requests from one side and one ID bit; a planted fault that skips B in the credit rotation was not caught by the bound assertion within 41 steps (the credit-return assertion caught it). The full-width two-instance harness did not finish model preparation and was removed. Beyond these limits the bound checkers `bry_link_credit_sva` and `bry_link_resp_sva` check every top-level test. |
 | Mutants M21, M25 | Waived as equivalent and proved so by eqy, but the proofs are not part of CI and the mutant runner does not check that a cited proof passes. The registers around each changed line are left unmatched, so eqy proves that the mutant refines the unit from an undefined start of those registers, which is eqy's own rule and slightly weaker than the same power-up state for both. |
 | Layout | `bry_lsm`, `bry_axi_mgr`, `bry_unpack_bq`, `bry_unpack_axq` and `bry_unpack_parse` pass. `bry_axi_mgr` closed on its third attempt, the first on its pin-sized die. `bry_protect_tx` did not close in two attempts (best: routed with 0 DRC and no negative slack at WC and BC, but 3 slew violations at WC on CRC pins, 330.2 ps against 320 ps) and ran before the 10% slew margin was set. `bry_reorder` did not route in two attempts (best: clock tree passed with setup +279.2 ps and hold +10.0 ps, TNS 0; global routing left horizontal congestion beside the row banks). It now has its tiles placed as columns facing routing channels, taken through global placement only, so it still has its two further attempts to run. `bry_axi_sub`, `bry_pack`, `bry_replay`, `bry_protect_rx` and three other parts of `bry_unpack` (`place`, `rbuf`, `wbuf`) have not been laid out. A unit of 30,000 to 50,000 cells needs one to two and a half hours and 11 to 19 GB here, so at most one layout runs at a time. |
-| Layout settings | The port pin counts of the pin-sized dies are typed into `syn/config.mk`. `make lint` elaborates every flat-port wrapper and fails when a listed count or its die side differs from the wrapper, but it does not apply the utilization rule to the units that are not listed, because their area is known only after synthesis (`syn/check_pins.py --synth-stat FILE` applies it from the synthesis report of a `make pnr` run). The rule's figures are written again in that script, and the wrappers themselves are not linted. `bry_unpack_place` is 10% utilized on its 242 um die, so its cells may gather far from its pins (not yet routed). On the `bry_reorder` floorplan the power grid step removed vias at 708 places on three M5 strap positions at the channel edges (PDN-0195), and the grid's connectivity there was not checked. On `bry_axi_sub_rtab` the top and right edges are 85% and 81% full of pin places though the die has 2.05 places per pin overall. On `bry_axi_sub_wstage` the power grid step removed the M2 to M5 vias of one VSS strap at 115 rows (PDN-0195), and the grid's connectivity there was not checked. |
+| Layout settings | The port pin counts of the pin-sized dies are typed into `syn/config.mk`. `make lint` elaborates every flat-port wrapper and fails when a listed count or its die side differs from the wrapper, but it does not apply the utilization rule to the units that are not listed, because their area is known only after synthesis (`syn/check_pins.py --synth-stat FILE` applies it from the synthesis report of a `make pnr` run). The rule's figures are written again in that script, and the wrappers themselves are not linted. `bry_unpack_place` is 10% utilized on its 242 um die, so its cells may gather far from its pins (not yet routed). On the `bry_reorder` floorplan the grid step removes the vias to M2 where three VDD straps overlap the start of the channel rows by 0.012 um (708 PDN-0195 warnings), and places no via where two VSS straps overlap the ends of tile pins by 0.02 um (352 PDN-0110). OpenROAD's `check_power_grid -floorplanning` finds VDD and VSS connected to every tile and every row, and the flow of this unit now stops at the grid step if either net is not connected. In five of the eight channels the rows are fed by one strap of each net, so a cell can be 5.35 um from its VDD strap against 2.7 um in the open rows, and IR drop has not been analyzed. On `bry_axi_sub_rtab` the top and right edges are 85% and 81% full of pin places though the die has 2.05 places per pin overall. On `bry_axi_sub_wstage` the power grid step removed the M2 to M5 vias of one VSS strap at 115 rows (PDN-0195), and the grid's connectivity there was not checked. |
 | Synthesis limits | The netlist is not buffered before placement, so it has 390 slew and 95 capacitance violations, and hold at the fast corner is negative (-30 ps) on paths from input ports into macro write pins, which is left to layout. In the `bry_axi_mgr` layout the flow inserted 1,555 hold buffers and estimated +30.7 ps of hold slack after global route, but that run did not finish. `make synth` took 29 min 37 s beside other builds. |
 | CI time | `.ci/run` aims at half an hour and takes longer. On a clean clone with an empty HOME, held to six cores (`taskset -c 0-5`) beside a two-core CI run and a layout run, it passed in 2,495 s (42 minutes): simulators 1,141 s, then the regression 1,063 s, with the mutants (2,480 s) and the proofs (1,815 s) beside them. Held to two cores (`taskset -c 6,7`) beside a layout run on the other six, it passed in 4,299 s (72 minutes): simulators 1,132 s, then the regression 3,140 s, with the mutants (3,142 s) and the proofs (2,828 s) beside them. That run was on the tree before the Verible format check joined `make lint`, which adds seconds. The two-core run needed two runner changes: no unit testbench has an outer wall-clock limit, which had counted the wait of `reorder_unit` for pool slots, and mutants build with one compile job on a pool of fewer than four slots, where a two-job build held one slot while it waited for the other. Each unit script now limits its own builds (30 minutes) and runs (15 minutes) from the time they hold a slot and reports a stopped one as a time-out, never a kill. That change came after the two-core run. |
 | Buffer sizes | The requirements size the replay and reorder buffers at 128 flits and the R and W buffers at 256 beats, each a 32 KiB SRAM macro. The block departs from all three. The replay and reorder depths default to 256 flits, because at 128 `replay_storm` missed its 97% target at seed 11 (96.99%, `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100 DEPTH=128`). The R and W buffers hold 512 beats, because with 256 beats of R credit the pool ran dry during every replay hold and `replay_storm` could not reach 97% (DR11 in `doc/design_review.rst`). Each buffer is built from several 8 KiB ASAP7 macros behind the RAM wrapper, because the flow's ASAP7 platform has no larger macro that the wrapper maps to. The depths are parameters and 128 flits remains legal. |
