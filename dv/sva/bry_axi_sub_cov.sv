@@ -83,7 +83,8 @@ module bry_axi_sub_cov (
   cover property (@(posedge clk) disable iff (!rst_n)
       w_fire && w_zero && s_axi_wlast && zero_beats_q == BeatCountW'(255));
 
-  // Failure completion
+  // SLVERR responses, from the far side or completed here. Link failure completions are
+  // covered by the manager BFM, which knows the response that the model expects.
   c_b_slverr :
   cover property (@(posedge clk) disable iff (!rst_n)
       s_axi_bvalid && s_axi_bready && s_axi_bresp == RespSlverr);

@@ -110,6 +110,8 @@ module bry_axi_mgr_bfm
   longint w_beats = 0;
   longint last_progress = 0;
   int w_index = 0;
+  logic failed_read = 1'b0;
+  logic failed_write = 1'b0;
 
   function automatic void fail(string message);
     errors++;
@@ -291,6 +293,8 @@ module bry_axi_mgr_bfm
   // Drive requests
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    failed_read <= 1'b0;
+    failed_write <= 1'b0;
     if (!rst_n) begin
       awvalid <= 1'b0;
       wvalid  <= 1'b0;
@@ -396,6 +400,18 @@ module bry_axi_mgr_bfm
           if (accept_slverr && rresp === SLVERR && exp_rresp[index] !== SLVERR) begin
             if (!failed_tag.exists(tag)) slverr_reads++;
             failed_tag[tag] = 1;
+            failed_read <= 1'b1;
+            if (rdata !== '0) begin
+              fail($sformatf(
+                   "read tag %0d ID %0h beat %0d: local SLVERR with data %s",
+                   tag,
+                   rid,
+                   beat,
+                   hex_head(
+                       rdata
+                   )
+                   ));
+            end
           end else if (failed_tag.exists(tag)) begin
             fail(
                 $sformatf(
@@ -448,6 +464,7 @@ module bry_axi_mgr_bfm
           tag = pending_writes[bid].pop_front();
           if (accept_slverr && bresp === SLVERR && exp_bresp[tag] !== SLVERR) begin
             slverr_writes++;
+            failed_write <= 1'b1;
           end else if (bresp !== exp_bresp[tag]) begin
             fail($sformatf(
                  "write tag %0d ID %0h: expected BRESP %0d, seen %0d",
@@ -467,5 +484,11 @@ module bry_axi_mgr_bfm
       bready <= $urandom_range(99) < bready_pct;
     end
   end
+
+  // Link failure completions of requests that the model expects to succeed
+  c_failed_read :
+  cover property (@(posedge clk) failed_read);
+  c_failed_write :
+  cover property (@(posedge clk) failed_write);
 
 endmodule

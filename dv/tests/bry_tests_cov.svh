@@ -193,12 +193,12 @@ task automatic test_align_train_en_fall();
   // Both up with A's reads and writes outstanding
   relink_both(60000);
   u_a_mgr.phase_limit = CovPhaseOld;
-  u_a_mgr.accept_slverr = 1;
   train_rise_a = 0;
   wait_busy("a", 20000);
   report_outstanding("a");
 
   // B's flits stop reaching A, and A's PHY drops train_done
+  u_a_mgr.accept_slverr = 1;
   u_ba.drop_next = 32'h7FFF_FFFF;
   cov_drop_train_done(ok);
   u_ab.train_hold = 0;
@@ -299,7 +299,6 @@ task automatic test_queue_full();
   load_case();
   u_b_mem.b_gap_pct = 100;
   u_a_mgr.phase_limit = 0;
-  u_a_mgr.accept_slverr = 1;
   link_up_both();
   start_traffic();
 
@@ -316,6 +315,7 @@ task automatic test_queue_full();
   $display("%0d: %0d old writes wait for B responses at B's memory", cycle, u_b_mem.b_list.size());
 
   // TRAIN_EN fall and rise on A; B sees A's FRESH header as a peer reset
+  u_a_mgr.accept_slverr = 1;
   u_a_apb.apb_write(CTRL, 32'h0);
   u_a_apb.apb_write(CTRL, TRAIN_EN);
   $display("%0d: TRAIN_EN cleared and set again on A", cycle);
@@ -512,7 +512,6 @@ task automatic test_reset_quiet();
   stale_watch           = 1;
   u_a_mgr.phase_limit   = 0;
   u_b_mgr.phase_limit   = 0;
-  u_a_mgr.accept_slverr = 1;
 
   // Reset both and enable them in the first cycle
   rst_n_a <= 1'b0;
@@ -561,6 +560,7 @@ task automatic test_reset_quiet();
   end
 
   // Reset B before DATA 0 arrives, and enable it in the first cycle
+  u_a_mgr.accept_slverr = 1;
   rst_n_b <= 1'b0;
   repeat (8) @(posedge clk);
   rst_n_b <= 1'b1;

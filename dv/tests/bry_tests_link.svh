@@ -342,14 +342,14 @@ task automatic test_train_en_fall();
   slow_memories();
   u_a_mgr.phase_limit = 0;
   u_b_mgr.phase_limit = 0;
-  u_a_mgr.accept_slverr = 1;
   u_a_mgr.rready_pct = 40;
   link_up_both();
   start_traffic();
 
-  // Clear TRAIN_EN on A
+  // Clear TRAIN_EN on A, from which on SLVERR completions are accepted
   wait_busy("a", 20000);
   report_outstanding("a");
+  u_a_mgr.accept_slverr = 1;
   u_a_apb.apb_write(CTRL, 32'h0);
   strict_a = cycle + longint'(ClearMargin);
   partial_tags_a(partial, ClearMargin + 2);
@@ -508,8 +508,6 @@ task automatic test_link_fail();
   slow_memories();
   u_a_mgr.phase_limit = 0;
   u_b_mgr.phase_limit = 0;
-  u_a_mgr.accept_slverr = 1;
-  u_b_mgr.accept_slverr = 1;
   u_a_mgr.rready_pct = 50;
   u_b_mgr.rready_pct = 50;
   link_up_both();
@@ -520,6 +518,8 @@ task automatic test_link_fail();
   wait_busy("b", 20000);
   report_outstanding("a");
   report_outstanding("b");
+  u_a_mgr.accept_slverr = 1;
+  u_b_mgr.accept_slverr = 1;
   u_ab.spoil_next = 32'h7FFF_FFFF;
   u_ba.spoil_next = 32'h7FFF_FFFF;
   $display("%0d: channel dead both ways", cycle);
@@ -598,7 +598,6 @@ task automatic test_held_ready_reset();
   slow_memories();
   u_a_mgr.phase_limit = 0;
   u_b_mgr.phase_limit = 0;
-  u_a_mgr.accept_slverr = 1;
   u_a_mgr.max_reads = 40;
   u_a_mgr.max_writes = 20;
   link_up_both();
@@ -653,6 +652,7 @@ task automatic test_held_ready_reset();
            held_rresp, held_rlast, hex_head(held_rdata), held_bid, held_bresp);
 
   // Reset B alone, then enable it again
+  u_a_mgr.accept_slverr = 1;
   rst_n_b <= 1'b0;
   repeat (10) @(posedge clk);
   rst_n_b <= 1'b1;
@@ -1371,8 +1371,6 @@ task automatic test_peer_reset_side(string reset_side, string variant);
   zero_slverr_watch   = 1;
   u_a_mgr.phase_limit = 0;
   u_b_mgr.phase_limit = 0;
-  if (stay == "a") u_a_mgr.accept_slverr = 1;
-  else u_b_mgr.accept_slverr = 1;
   link_up_both();
   start_traffic();
 
@@ -1426,6 +1424,8 @@ task automatic test_peer_reset_side(string reset_side, string variant);
   if (stay == "a") fresh_watch_a = 1;
   else fresh_watch_b = 1;
   $display("%0d: reset %s alone (%s)", cycle, reset_side, variant);
+  if (stay == "a") u_a_mgr.accept_slverr = 1;
+  else u_b_mgr.accept_slverr = 1;
   if (reset_side == "a") rst_n_a <= 1'b0;
   else rst_n_b <= 1'b0;
   repeat (10) @(posedge clk);
@@ -1582,8 +1582,6 @@ task automatic test_link_fail_partial();
   zero_slverr_watch = 1;
   u_a_mgr.phase_limit = 0;
   u_b_mgr.phase_limit = 0;
-  u_a_mgr.accept_slverr = 1;
-  u_b_mgr.accept_slverr = 1;
   link_up_both();
   start_traffic();
   wait_busy("a", 20000);
@@ -1693,6 +1691,8 @@ task automatic test_link_fail_partial();
   report_outstanding("b");
 
   // Kill the channel both ways
+  u_a_mgr.accept_slverr = 1;
+  u_b_mgr.accept_slverr = 1;
   train_rise_a = 0;
   train_rise_b = 0;
   u_ab.spoil_next = 32'h7FFF_FFFF;

@@ -367,7 +367,6 @@ task automatic test_proto_error(string variant);
   zero_slverr_watch = 1;
   u_a_mgr.phase_limit = 0;
   u_b_mgr.phase_limit = 0;
-  u_b_mgr.accept_slverr = 1;
 
   // Hold B's requests at A's m_axi, so that A has nothing to send
   u_a_mem.ar_ready_pct = 0;
@@ -405,6 +404,7 @@ task automatic test_proto_error(string variant);
   inject_first_slot = row0[0];
   inject_watch = 1;
   stale_m_watch_b = 1;
+  u_b_mgr.accept_slverr = 1;
   inject_flits(rows);
 
   // B counts one protocol error and fails
@@ -524,8 +524,6 @@ task automatic test_replay_error(string variant);
   zero_slverr_watch = 1;
   u_a_mgr.phase_limit = 0;
   u_b_mgr.phase_limit = 0;
-  u_a_mgr.accept_slverr = 1;
-  u_b_mgr.accept_slverr = 1;
   u_a_mgr.rready_pct = 50;
   u_b_mgr.rready_pct = 50;
   link_up_both();
@@ -550,6 +548,8 @@ task automatic test_replay_error(string variant);
     end
   endcase
   forge_watch = 1;
+  u_a_mgr.accept_slverr = 1;
+  u_b_mgr.accept_slverr = 1;
   u_ab.forge_mask = AckNakMask;
   u_ab.forge_value = value;
   u_ab.forge_armed = 1;
