@@ -130,8 +130,16 @@ task automatic read_counts();
     return;
   end
   while ($fscanf(fd, "%s %d", key, value) == 2) counts[key] = value;
+  if (!$feof(fd)) fail_test({"unparsed line in ", case_dir, "/counts.txt"});
   $fclose(fd);
 endtask
+
+// A count that the model wrote, or a failure when it is missing
+function automatic int model_count(string key);
+  if (counts.exists(key)) return counts[key];
+  fail_test({"no ", key, " in counts.txt"});
+  return -1;
+endfunction
 
 // Stimulus and expectations from the model's case folder
 task automatic load_case();
@@ -209,7 +217,9 @@ endtask
 // generous, as nothing is spoiled while it runs out.
 localparam int CounterSettle = 40;
 
-task automatic check_side_counters(string side, longint bad, longint fixed);
+// The other events that ERR_CNT counts are expected from the test, never read from the block:
+// the retrains that the test causes, the model's illegal bursts, and nothing else.
+task automatic check_side_counters(string side, longint bad, longint fixed, int retrains);
   logic [31:0] counted_bad;
   logic [31:0] counted_fixed;
   logic [31:0] errors;
@@ -221,19 +231,33 @@ task automatic check_side_counters(string side, longint bad, longint fixed);
       CNT_PEER_RESET,
       CNT_ILLEGAL_BURST
   };
+  string names[5] = '{
+      "CNT_PROTO_ERR",
+      "CNT_RETRAIN",
+      "CNT_LINK_FAIL",
+      "CNT_PEER_RESET",
+      "CNT_ILLEGAL_BURST"
+  };
+  longint expected_others[5];
   longint expected_errors;
+  expected_others = '{0, retrains, 0, 0, model_count({"illegal_", side})};
   read_side(side, CNT_BAD_FLIT, counted_bad);
   read_side(side, CNT_CORRECTED, counted_fixed);
   read_side(side, ERR_CNT, errors);
   expected_errors = bad;
   foreach (offsets[i]) begin
     read_side(side, offsets[i], others[i]);
-    expected_errors += longint'(others[i]);
+    expected_errors += expected_others[i];
+    if (longint'(others[i]) != expected_others[i]) begin
+      fail_test($sformatf("%s %s: expected %0d, seen %0d", side, names[i], expected_others[i],
+                          others[i]));
+    end
   end
   $display(
-      "%0d: %s CNT_BAD_FLIT %0d (expected %0d), CNT_CORRECTED %0d (expected %0d), ERR_CNT %0d (expected %0d with %0d protocol errors, %0d retrains, %0d link failures, %0d peer resets, %0d illegal bursts)",
-      cycle, side, counted_bad, bad, counted_fixed, fixed, errors, expected_errors, others[0],
-      others[1], others[2], others[3], others[4]);
+      "%0d: %s CNT_BAD_FLIT %0d (expected %0d), CNT_CORRECTED %0d (expected %0d), ERR_CNT %0d (expected %0d with %0d retrains and %0d illegal bursts; seen %0d protocol errors, %0d retrains, %0d link failures, %0d peer resets, %0d illegal bursts)",
+      cycle, side, counted_bad, bad, counted_fixed, fixed, errors, expected_errors,
+      expected_others[1], expected_others[4], others[0], others[1], others[2], others[3],
+      others[4]);
   if (longint'(counted_bad) != bad) begin
     fail_test($sformatf("%s CNT_BAD_FLIT: expected %0d, seen %0d", side, bad, counted_bad));
   end
@@ -252,7 +276,7 @@ endtask
 
 // Stop the random errors and let the flits in flight reach the counters, so that the channels'
 // counts stand still while the registers are read
-task automatic check_flit_counters();
+task automatic check_flit_counters(int retrains_a = 0, int retrains_b = 0);
   int ab_flit_err;
   int ab_byte_err;
   int ba_flit_err;
@@ -276,8 +300,8 @@ task automatic check_flit_counters();
   ba_fixed = u_ba.counted_fixed;
   $display("%0d: error counters against the channels, errors stopped %0d cycles ago", cycle,
            (u_ab.delay > u_ba.delay ? u_ab.delay : u_ba.delay) + CounterSettle);
-  check_side_counters("b", ab_bad, ab_fixed);
-  check_side_counters("a", ba_bad, ba_fixed);
+  check_side_counters("b", ab_bad, ab_fixed, retrains_b);
+  check_side_counters("a", ba_bad, ba_fixed, retrains_a);
   if (u_ab.counted_bad != ab_bad || u_ab.counted_fixed != ab_fixed || u_ba.counted_bad != ba_bad ||
       u_ba.counted_fixed != ba_fixed) begin
     fail_test("a channel delivered bad or corrected flits while the counters were read");

@@ -477,7 +477,7 @@ task automatic test_one_side_retrain();
   $display("%0d: spoiling %0d consecutive flits from A to B", cycle, RETRAIN_THRESH_RESET);
   wait_traffic(300000);
   check_session();
-  check_flit_counters();
+  check_flit_counters(0, 1);
 
   // Only B retrained, once, and nobody failed
   $display("%0d: training requests after LINK_UP: A %0d, B %0d", cycle, train_rise_a, train_rise_b);
@@ -1102,7 +1102,7 @@ task automatic test_retrain();
   // Everything completes exactly once
   wait_traffic(300000);
   check_session();
-  check_flit_counters();
+  check_flit_counters(1, 1);
   report_loss(test_name);
   $display("%0d: training requests after LINK_UP: A %0d, B %0d", cycle, train_rise_a, train_rise_b);
   if (train_rise_a != 1 || train_rise_b != 1) fail_test("expected one training request per side");
