@@ -156,6 +156,7 @@ class Side:
         self.stim = []
         self.expect = []
         self.far = []
+        self.far_beats = []
         self.tag = 0
         self.illegal = 0
         self.far_reads = 0
@@ -186,6 +187,7 @@ class Side:
                 data = self.far_memory.read_line(address // LINE_BYTES)
                 beats.append((region_resp(addr), data))
             self.far.append(("AR", ident, addr, length, size, burst) + fields)
+            self.far_beats.append(None)
             self.far_reads += 1
         else:
             beats = [(SLVERR, 0)] * (length + 1)
@@ -210,6 +212,7 @@ class Side:
                     (OTHER[self.name], address // LINE_BYTES, data, strb))
             self.expect.append(("BX", tag, region_resp(addr)))
             self.far.append(("AW", ident, addr, length, size, burst) + fields)
+            self.far_beats.append(beats)
             self.far_writes += 1
             first = min(addresses) // LINE_BYTES
             last = max(addresses) // LINE_BYTES
@@ -299,6 +302,7 @@ class Model:
     def write_case(self, folder, test):
         self.barrier()
         os.makedirs(folder, exist_ok=True)
+        image_lines = {}
         for name, side in self.sides.items():
             with open(os.path.join(folder, f"stim_{name}.txt"), "w") as out:
                 for entry in side.stim:
@@ -323,12 +327,26 @@ class Model:
                       "w") as out:
                 for entry in side.far[self.session_far[name]:]:
                     out.write("%s %x %x %d %d %d %x %x %x %x %x\n" % entry)
+            # W beats that reach the far m_axi, in AW order, as the s_axi
+            # manager sent them
+            for suffix, first in (("", 0), ("_new", self.session_far[name])):
+                with open(os.path.join(folder,
+                                       f"farw_{OTHER[name]}{suffix}.txt"),
+                          "w") as out:
+                    for beats in side.far_beats[first:]:
+                        if beats is None:
+                            continue
+                        out.write("AW %d\n" % len(beats))
+                        for strb, data in beats:
+                            out.write("D %032x %0256x\n" % (strb, data))
             memory = self.memory[name]
+            image_lines[name] = 0
             with open(os.path.join(folder, f"mem_{name}.txt"), "w") as out:
                 for line in sorted(self.touched[name] | self.guard_lines[name]):
                     if line < 0:
                         continue
                     out.write("M %x %0256x\n" % (line, memory.read_line(line)))
+                    image_lines[name] += 1
         with open(os.path.join(folder, "counts.txt"), "w") as out:
             for name, side in self.sides.items():
                 out.write("illegal_%s %d\n" % (name, side.illegal))
@@ -338,6 +356,7 @@ class Model:
                     1 for entry in side.stim if entry[0] == "R")))
                 out.write("writes_%s %d\n" % (name, sum(
                     1 for entry in side.stim if entry[0] == "W")))
+                out.write("lines_%s %d\n" % (name, image_lines[name]))
         with open(os.path.join(folder, "regs.txt"), "w") as out:
             for offset, name, access, reset, mask in REGISTERS:
                 out.write("REG %x %s %s %x %x\n" % (offset, name, access, reset,

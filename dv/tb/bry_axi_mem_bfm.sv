@@ -80,12 +80,18 @@ module bry_axi_mem_bfm
   bit interleave = 0;
   bit b_reorder = 0;
   bit aw_wait_w = 0;
+  bit zero_w_ok = 0;
 
   // State
   beat_t lines[logic [40:0]];
   req_t ar_expect[$];
   req_t aw_expect[$];
   bit expect_loaded = 0;
+  wbeat_t w_expect[$];
+  int w_expect_beats[$];
+  wbeat_t w_due[$];
+  bit w_expect_loaded = 0;
+  longint w_checked = 0;
   burst_t reads[$];
   burst_t writes[$];
   wbeat_t w_fifo[$];
@@ -149,9 +155,78 @@ module bry_axi_mem_bfm
       if (kind == "AR") ar_expect.push_back(req);
       else aw_expect.push_back(req);
     end
+    if (!$feof(fd)) fail({"unparsed line in ", file});
     $fclose(fd);
     expect_loaded = 1;
   endtask
+
+  // Load the W beats of the far s_axi, in AW order
+  task automatic load_w_expect(string file);
+    int fd;
+    string kind;
+    int beats;
+    strb_t strb;
+    beat_t data;
+    fd = $fopen(file, "r");
+    if (fd == 0) begin
+      fail({"cannot open ", file});
+      return;
+    end
+    while ($fscanf(
+        fd, "%s %d", kind, beats
+    ) == 2) begin
+      if (kind != "AW") break;
+      w_expect_beats.push_back(beats);
+      for (int i = 0; i < beats; i++) begin
+        if ($fscanf(fd, "%s %h %h", kind, strb, data) != 3 || kind != "D") begin
+          fail({"bad W beat in ", file});
+          break;
+        end
+        w_expect.push_back('{data, strb, i == beats - 1});
+      end
+    end
+    if (!$feof(fd)) fail({"unparsed line in ", file});
+    $fclose(fd);
+    w_expect_loaded = 1;
+  endtask
+
+  // Forget the requests and W beats not yet seen, before a new session
+  function automatic void clear_expect();
+    ar_expect.delete();
+    aw_expect.delete();
+    w_expect.delete();
+    w_expect_beats.delete();
+  endfunction
+
+  // Each W beat carries the strobes of the far s_axi and its data under them. After a link
+  // failure the manager port may end an issued burst with zero-strobe beats.
+  function automatic void check_w_beat(wbeat_t beat);
+    wbeat_t want;
+    beat_t mask;
+    if (!w_expect_loaded) return;
+    if (w_due.size() == 0) begin
+      fail($sformatf("W beat with strobes %0h and no expected beat", beat.strb));
+      return;
+    end
+    want = w_due.pop_front();
+    w_checked++;
+    if (zero_w_ok && beat.strb === '0) return;
+    for (int lane = 0; lane < LineBytes; lane++) mask[8*lane+:8] = {8{want.strb[lane]}};
+    if (beat.strb !== want.strb || (beat.data & mask) !== (want.data & mask)) begin
+      fail($sformatf(
+           "W beat %0d: expected strobes %0h data %s, seen strobes %0h data %s",
+           w_checked - 1,
+           want.strb,
+           hex_head(
+               want.data & mask
+           ),
+           beat.strb,
+           hex_head(
+               beat.data & mask
+           )
+           ));
+    end
+  endfunction
 
   // Compare the final image with the model's
   task automatic check_image(string file, output int checked);
@@ -177,6 +252,7 @@ module bry_axi_mem_bfm
              ));
       end
     end
+    if (!$feof(fd)) fail({"unparsed line in ", file});
     $fclose(fd);
   endtask
 
@@ -246,6 +322,7 @@ module bry_axi_mem_bfm
       writes.delete();
       w_fifo.delete();
       b_list.delete();
+      w_due.delete();
       r_serial = -1;
       w_count  = 0;
       aw_beats = 0;
@@ -292,6 +369,13 @@ module bry_axi_mem_bfm
             awregion
         };
         check_request("AW", req, aw_expect);
+        if (w_expect_loaded && w_expect_beats.size() != 0) begin
+          int beats;
+          beats = w_expect_beats.pop_front();
+          for (int i = 0; i < beats && w_expect.size() != 0; i++) begin
+            w_due.push_back(w_expect.pop_front());
+          end
+        end
         writes.push_back('{req, 0, 0, serial});
         serial++;
         aw_count++;
@@ -320,6 +404,7 @@ module bry_axi_mem_bfm
           writes[0].beat
         );
         write_line(address[47:7], beat.data, beat.strb);
+        check_w_beat(beat);
         if (beat.last !== (writes[0].beat == int'(writes[0].req.len))) begin
           fail($sformatf(
                "write ID %0h addr %0h beat %0d of %0d: WLAST %0b",

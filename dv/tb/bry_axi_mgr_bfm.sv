@@ -99,6 +99,8 @@ module bry_axi_mgr_bfm
   int writes_done = 0;
   int reads_total = 0;
   int writes_total = 0;
+  int reads_loaded = 0;
+  int writes_loaded = 0;
   int errors = 0;
   int unexpected = 0;
   int mismatched = 0;
@@ -131,6 +133,8 @@ module bry_axi_mgr_bfm
     beat_t data;
     int write_index = 0;
 
+    reads_loaded  = 0;
+    writes_loaded = 0;
     fd = $fopen(stim_file, "r");
     if (fd == 0) begin
       fail({"cannot open ", stim_file});
@@ -160,10 +164,12 @@ module bry_axi_mgr_bfm
       if (kind == "R") begin
         ar_queue.push_back(req);
         reads_total++;
+        reads_loaded++;
       end else begin
         aw_queue.push_back(req);
         tag_write_index[req.tag] = write_index;
         writes_total++;
+        writes_loaded++;
         for (int beat = 0; beat <= int'(req.len); beat++) begin
           count = $fscanf(fd, "%s %h %h", kind, strb, data);
           if (count != 3 || kind != "D") fail("bad W beat in stimulus");
@@ -172,6 +178,7 @@ module bry_axi_mgr_bfm
         write_index++;
       end
     end
+    if (!$feof(fd)) fail({"unparsed line in ", stim_file});
     $fclose(fd);
 
     fd = $fopen(exp_file, "r");
@@ -195,6 +202,7 @@ module bry_axi_mgr_bfm
         exp_bresp[tag] = 2'(beats);
       end
     end
+    if (!$feof(fd)) fail({"unparsed line in ", exp_file});
     $fclose(fd);
     $display("%s: loaded %0d reads, %0d writes, %0d W beats, %0d expected R beats", Name,
              reads_total, writes_total, w_queue.size(), exp_data.size());

@@ -148,7 +148,56 @@ task automatic load_case();
   u_b_mgr.load({case_dir, "/stim_b.txt"}, {case_dir, "/exp_b.txt"});
   u_a_mem.load_expect({case_dir, "/far_a.txt"});
   u_b_mem.load_expect({case_dir, "/far_b.txt"});
+  u_a_mem.load_w_expect({case_dir, "/farw_a.txt"});
+  u_b_mem.load_w_expect({case_dir, "/farw_b.txt"});
+
+  // Check that every request of the model was loaded
+  if (u_a_mgr.reads_loaded != model_count("reads_a") ||
+      u_a_mgr.writes_loaded != model_count("writes_a") ||
+      u_b_mgr.reads_loaded != model_count("reads_b") ||
+      u_b_mgr.writes_loaded != model_count("writes_b")) begin
+    fail_test($sformatf(
+              "loaded reads and writes A %0d %0d, B %0d %0d, the model wrote A %0d %0d, B %0d %0d",
+              u_a_mgr.reads_loaded,
+              u_a_mgr.writes_loaded,
+              u_b_mgr.reads_loaded,
+              u_b_mgr.writes_loaded,
+              model_count(
+                  "reads_a"
+              ),
+              model_count(
+                  "writes_a"
+              ),
+              model_count(
+                  "reads_b"
+              ),
+              model_count(
+                  "writes_b"
+              )
+              ));
+  end
 endtask
+
+// Compare both memory images with the model's, every line of its files
+task automatic check_images();
+  int lines_a;
+  int lines_b;
+  u_a_mem.check_image({case_dir, "/mem_a.txt"}, lines_a);
+  u_b_mem.check_image({case_dir, "/mem_b.txt"}, lines_b);
+  $display("%0d: checked %0d memory lines at A and %0d at B", cycle, lines_a, lines_b);
+  if (lines_a != model_count("lines_a") || lines_b != model_count("lines_b")) begin
+    fail_test($sformatf("the model wrote %0d memory lines for A and %0d for B",
+                        model_count("lines_a"), model_count("lines_b")));
+  end
+endtask
+
+// A link failure lets the far manager ports end issued write bursts with zero-strobe beats
+always @(posedge clk) begin
+  if (u_a_mgr.accept_slverr || u_b_mgr.accept_slverr) begin
+    u_a_mem.zero_w_ok = 1;
+    u_b_mem.zero_w_ok = 1;
+  end
+end
 
 task automatic start_traffic();
   u_a_mgr.enable = 1;
@@ -189,16 +238,12 @@ endtask
 
 // Responses, far requests, final memory and counters
 task automatic check_traffic();
-  int lines_a;
-  int lines_b;
   u_a_mgr.check_done();
   u_b_mgr.check_done();
   repeat (50) @(posedge clk);
   u_a_mem.check_done();
   u_b_mem.check_done();
-  u_a_mem.check_image({case_dir, "/mem_a.txt"}, lines_a);
-  u_b_mem.check_image({case_dir, "/mem_b.txt"}, lines_b);
-  $display("%0d: checked %0d memory lines at A and %0d at B", cycle, lines_a, lines_b);
+  check_images();
   expect_reg("a", CNT_ILLEGAL_BURST, counts["illegal_a"], "CNT_ILLEGAL_BURST");
   expect_reg("b", CNT_ILLEGAL_BURST, counts["illegal_b"], "CNT_ILLEGAL_BURST");
   u_ab.report();

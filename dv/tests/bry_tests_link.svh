@@ -286,25 +286,21 @@ endfunction
 
 // Far requests and memory image of the new session only
 task automatic load_new_session();
-  u_a_mem.ar_expect.delete();
-  u_a_mem.aw_expect.delete();
-  u_b_mem.ar_expect.delete();
-  u_b_mem.aw_expect.delete();
+  u_a_mem.clear_expect();
+  u_b_mem.clear_expect();
   u_a_mem.load_expect({case_dir, "/far_a_new.txt"});
   u_b_mem.load_expect({case_dir, "/far_b_new.txt"});
+  u_a_mem.load_w_expect({case_dir, "/farw_a_new.txt"});
+  u_b_mem.load_w_expect({case_dir, "/farw_b_new.txt"});
 endtask
 
 task automatic check_session();
-  int lines_a;
-  int lines_b;
   u_a_mgr.check_done();
   u_b_mgr.check_done();
   repeat (50) @(posedge clk);
   u_a_mem.check_done();
   u_b_mem.check_done();
-  u_a_mem.check_image({case_dir, "/mem_a.txt"}, lines_a);
-  u_b_mem.check_image({case_dir, "/mem_b.txt"}, lines_b);
-  $display("%0d: checked %0d memory lines at A and %0d at B", cycle, lines_a, lines_b);
+  check_images();
   $display("%0d: A unexpected %0d mismatched %0d, B unexpected %0d mismatched %0d", cycle,
            u_a_mgr.unexpected, u_a_mgr.mismatched, u_b_mgr.unexpected, u_b_mgr.mismatched);
   u_ab.report();

@@ -99,8 +99,6 @@ endtask
 // Check the traffic, the wire and the counters after a run. With exact set, every bad flit
 // was placed by the test, so each lost flit must come again and nothing may retrain.
 task automatic loss_check(bit exact);
-  int lines_a;
-  int lines_b;
   logic [11:0] quiet[4] = '{CNT_PROTO_ERR, CNT_RETRAIN, CNT_LINK_FAIL, CNT_PEER_RESET};
   string quiet_names[4] = '{"CNT_PROTO_ERR", "CNT_RETRAIN", "CNT_LINK_FAIL", "CNT_PEER_RESET"};
   u_a_mgr.check_done();
@@ -110,9 +108,7 @@ task automatic loss_check(bit exact);
   repeat (400) @(posedge clk);
   u_a_mem.check_done();
   u_b_mem.check_done();
-  u_a_mem.check_image({case_dir, "/mem_a.txt"}, lines_a);
-  u_b_mem.check_image({case_dir, "/mem_b.txt"}, lines_b);
-  $display("%0d: checked %0d memory lines at A and %0d at B", cycle, lines_a, lines_b);
+  check_images();
   $display("%0d: lost %0d, duplicated %0d, reordered %0d", cycle,
            u_a_mgr.reads_total - u_a_mgr.reads_done + u_b_mgr.reads_total - u_b_mgr.reads_done,
            u_a_mgr.unexpected + u_b_mgr.unexpected, u_a_mgr.mismatched + u_b_mgr.mismatched);
