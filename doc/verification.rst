@@ -41,6 +41,9 @@ only the ones that a test provokes on purpose with a forged header. The run
 scripts also fail a test whose log holds an assertion or ``%Error`` line. Its log is
 ``build/logs/name_seed.log``, and the files that the model writes for it are
 in ``build/tb/cases/name.seed``.
+The BFMs and the test library fail a test on any line of these files that
+they cannot parse, and when the requests or memory lines they loaded differ
+from the counts that the model wrote in ``counts.txt``.
 The runner prints the ``MEASURE`` lines of each test, which give a figure with
 its target or bound, and the ``STATS`` lines of the statistics monitor.
 
@@ -61,13 +64,18 @@ Testbench
      - ``dv/tb/bry_axi_mgr_bfm.sv``
      - Drives ``s_axi`` from the model's stimulus files, checks every R beat
        and B response against the expected files, with random READY
-       backpressure
+       backpressure. Once a test has started a link failure, a response may
+       complete with SLVERR instead, and such an R beat must carry zero
+       data. A cover point of each instance counts these completions.
    * - AXI memory
      - ``dv/tb/bry_axi_mem_bfm.sv``
      - Subordinate memory on ``m_axi`` with the FIXED, INCR and WRAP address
        equations of the AXI bus overview (burst addressing), random
        backpressure, random R interleaving across IDs and a mode that holds
-       AWREADY low until WVALID
+       AWREADY low until WVALID. It checks every AR and AW, and the strobes,
+       data under the strobes and WLAST of every W beat, against the
+       model's far-side files. After a link failure it also takes
+       zero-strobe beats that end an issued burst.
    * - APB
      - ``dv/tb/bry_apb_bfm.sv``
      - ``apb_write``, ``apb_read`` and ``apb_poll``
@@ -224,8 +232,11 @@ top. The RTL modules contain no assertions.
        and the closest spacing of two full resends.
 
 The cover points are in the files ``bry_*_cov.sv`` of ``bry_axi_sub``,
-``bry_pack``, ``bry_replay``, ``bry_protect`` and ``bry_lsm``, and in the
-cover statements of several checkers.
+``bry_pack``, ``bry_replay``, ``bry_protect`` and ``bry_lsm``, in the
+cover statements of several checkers and in the AXI manager BFM. The SLVERR
+points of ``bry_axi_sub_cov`` are also hit by illegal bursts and by the far
+memory's error regions, so link failure completions are counted by the
+BFM's points ``c_failed_read`` and ``c_failed_write``.
 
 Tests
 -----
@@ -301,9 +312,18 @@ two-instance testbench.
      - 11
      - 4-beat reads at the error rates of ``replay_storm``, compared with the
        same traffic without errors, with ``check_order`` and
-       ``check_repeats`` on. As in ``replay_storm``, ``CNT_BAD_FLIT``,
-       ``CNT_CORRECTED`` and ``ERR_CNT`` must equal the channels' counts. The
-       figure is reported as a stated limit, not a target.
+       ``check_repeats`` on. Its error counters are checked as in
+       ``replay_storm``. The figure is reported as a stated limit, not a
+       target.
+
+A test with channel errors (``rand_traffic`` seeds 3 and 5,
+``replay_storm``, ``replay_storm_4beat`` and the loss tests below) reads
+``CNT_BAD_FLIT`` and ``CNT_CORRECTED`` of each side and compares them with the
+bad and correctable flits that its channel delivered while the receiver was
+aligned. ``ERR_CNT`` must equal the bad flits plus the retrains that the test
+causes and the model's illegal bursts. ``CNT_RETRAIN`` must equal those
+retrains, and ``CNT_PROTO_ERR``, ``CNT_LINK_FAIL`` and ``CNT_PEER_RESET`` must
+read zero. No expected count is read from the block.
 
 Each loss test below checks its traffic and both memory images against the
 model, and every lost flit must be delivered again. ``CNT_BAD_FLIT``,
