@@ -99,6 +99,8 @@ module bry_axi_mgr_bfm
   int writes_done = 0;
   int reads_total = 0;
   int writes_total = 0;
+  int reads_loaded = 0;
+  int writes_loaded = 0;
   int errors = 0;
   int unexpected = 0;
   int mismatched = 0;
@@ -110,6 +112,8 @@ module bry_axi_mgr_bfm
   longint w_beats = 0;
   longint last_progress = 0;
   int w_index = 0;
+  logic failed_read = 1'b0;
+  logic failed_write = 1'b0;
 
   function automatic void fail(string message);
     errors++;
@@ -129,6 +133,8 @@ module bry_axi_mgr_bfm
     beat_t data;
     int write_index = 0;
 
+    reads_loaded  = 0;
+    writes_loaded = 0;
     fd = $fopen(stim_file, "r");
     if (fd == 0) begin
       fail({"cannot open ", stim_file});
@@ -158,10 +164,12 @@ module bry_axi_mgr_bfm
       if (kind == "R") begin
         ar_queue.push_back(req);
         reads_total++;
+        reads_loaded++;
       end else begin
         aw_queue.push_back(req);
         tag_write_index[req.tag] = write_index;
         writes_total++;
+        writes_loaded++;
         for (int beat = 0; beat <= int'(req.len); beat++) begin
           count = $fscanf(fd, "%s %h %h", kind, strb, data);
           if (count != 3 || kind != "D") fail("bad W beat in stimulus");
@@ -170,6 +178,7 @@ module bry_axi_mgr_bfm
         write_index++;
       end
     end
+    if (!$feof(fd)) fail({"unparsed line in ", stim_file});
     $fclose(fd);
 
     fd = $fopen(exp_file, "r");
@@ -193,6 +202,7 @@ module bry_axi_mgr_bfm
         exp_bresp[tag] = 2'(beats);
       end
     end
+    if (!$feof(fd)) fail({"unparsed line in ", exp_file});
     $fclose(fd);
     $display("%s: loaded %0d reads, %0d writes, %0d W beats, %0d expected R beats", Name,
              reads_total, writes_total, w_queue.size(), exp_data.size());
@@ -291,6 +301,8 @@ module bry_axi_mgr_bfm
   // Drive requests
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    failed_read <= 1'b0;
+    failed_write <= 1'b0;
     if (!rst_n) begin
       awvalid <= 1'b0;
       wvalid  <= 1'b0;
@@ -396,6 +408,18 @@ module bry_axi_mgr_bfm
           if (accept_slverr && rresp === SLVERR && exp_rresp[index] !== SLVERR) begin
             if (!failed_tag.exists(tag)) slverr_reads++;
             failed_tag[tag] = 1;
+            failed_read <= 1'b1;
+            if (rdata !== '0) begin
+              fail($sformatf(
+                   "read tag %0d ID %0h beat %0d: local SLVERR with data %s",
+                   tag,
+                   rid,
+                   beat,
+                   hex_head(
+                       rdata
+                   )
+                   ));
+            end
           end else if (failed_tag.exists(tag)) begin
             fail(
                 $sformatf(
@@ -448,6 +472,7 @@ module bry_axi_mgr_bfm
           tag = pending_writes[bid].pop_front();
           if (accept_slverr && bresp === SLVERR && exp_bresp[tag] !== SLVERR) begin
             slverr_writes++;
+            failed_write <= 1'b1;
           end else if (bresp !== exp_bresp[tag]) begin
             fail($sformatf(
                  "write tag %0d ID %0h: expected BRESP %0d, seen %0d",
@@ -467,5 +492,11 @@ module bry_axi_mgr_bfm
       bready <= $urandom_range(99) < bready_pct;
     end
   end
+
+  // Link failure completions of requests that the model expects to succeed
+  c_failed_read :
+  cover property (@(posedge clk) failed_read);
+  c_failed_write :
+  cover property (@(posedge clk) failed_write);
 
 endmodule

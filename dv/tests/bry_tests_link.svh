@@ -286,25 +286,21 @@ endfunction
 
 // Far requests and memory image of the new session only
 task automatic load_new_session();
-  u_a_mem.ar_expect.delete();
-  u_a_mem.aw_expect.delete();
-  u_b_mem.ar_expect.delete();
-  u_b_mem.aw_expect.delete();
+  u_a_mem.clear_expect();
+  u_b_mem.clear_expect();
   u_a_mem.load_expect({case_dir, "/far_a_new.txt"});
   u_b_mem.load_expect({case_dir, "/far_b_new.txt"});
+  u_a_mem.load_w_expect({case_dir, "/farw_a_new.txt"});
+  u_b_mem.load_w_expect({case_dir, "/farw_b_new.txt"});
 endtask
 
 task automatic check_session();
-  int lines_a;
-  int lines_b;
   u_a_mgr.check_done();
   u_b_mgr.check_done();
   repeat (50) @(posedge clk);
   u_a_mem.check_done();
   u_b_mem.check_done();
-  u_a_mem.check_image({case_dir, "/mem_a.txt"}, lines_a);
-  u_b_mem.check_image({case_dir, "/mem_b.txt"}, lines_b);
-  $display("%0d: checked %0d memory lines at A and %0d at B", cycle, lines_a, lines_b);
+  check_images();
   $display("%0d: A unexpected %0d mismatched %0d, B unexpected %0d mismatched %0d", cycle,
            u_a_mgr.unexpected, u_a_mgr.mismatched, u_b_mgr.unexpected, u_b_mgr.mismatched);
   u_ab.report();
@@ -342,14 +338,14 @@ task automatic test_train_en_fall();
   slow_memories();
   u_a_mgr.phase_limit = 0;
   u_b_mgr.phase_limit = 0;
-  u_a_mgr.accept_slverr = 1;
   u_a_mgr.rready_pct = 40;
   link_up_both();
   start_traffic();
 
-  // Clear TRAIN_EN on A
+  // Clear TRAIN_EN on A, from which on SLVERR completions are accepted
   wait_busy("a", 20000);
   report_outstanding("a");
+  u_a_mgr.accept_slverr = 1;
   u_a_apb.apb_write(CTRL, 32'h0);
   strict_a = cycle + longint'(ClearMargin);
   partial_tags_a(partial, ClearMargin + 2);
@@ -477,7 +473,7 @@ task automatic test_one_side_retrain();
   $display("%0d: spoiling %0d consecutive flits from A to B", cycle, RETRAIN_THRESH_RESET);
   wait_traffic(300000);
   check_session();
-  check_flit_counters();
+  check_flit_counters(0, 1);
 
   // Only B retrained, once, and nobody failed
   $display("%0d: training requests after LINK_UP: A %0d, B %0d", cycle, train_rise_a, train_rise_b);
@@ -508,8 +504,6 @@ task automatic test_link_fail();
   slow_memories();
   u_a_mgr.phase_limit = 0;
   u_b_mgr.phase_limit = 0;
-  u_a_mgr.accept_slverr = 1;
-  u_b_mgr.accept_slverr = 1;
   u_a_mgr.rready_pct = 50;
   u_b_mgr.rready_pct = 50;
   link_up_both();
@@ -520,6 +514,8 @@ task automatic test_link_fail();
   wait_busy("b", 20000);
   report_outstanding("a");
   report_outstanding("b");
+  u_a_mgr.accept_slverr = 1;
+  u_b_mgr.accept_slverr = 1;
   u_ab.spoil_next = 32'h7FFF_FFFF;
   u_ba.spoil_next = 32'h7FFF_FFFF;
   $display("%0d: channel dead both ways", cycle);
@@ -598,7 +594,6 @@ task automatic test_held_ready_reset();
   slow_memories();
   u_a_mgr.phase_limit = 0;
   u_b_mgr.phase_limit = 0;
-  u_a_mgr.accept_slverr = 1;
   u_a_mgr.max_reads = 40;
   u_a_mgr.max_writes = 20;
   link_up_both();
@@ -653,6 +648,7 @@ task automatic test_held_ready_reset();
            held_rresp, held_rlast, hex_head(held_rdata), held_bid, held_bresp);
 
   // Reset B alone, then enable it again
+  u_a_mgr.accept_slverr = 1;
   rst_n_b <= 1'b0;
   repeat (10) @(posedge clk);
   rst_n_b <= 1'b1;
@@ -1102,7 +1098,7 @@ task automatic test_retrain();
   // Everything completes exactly once
   wait_traffic(300000);
   check_session();
-  check_flit_counters();
+  check_flit_counters(1, 1);
   report_loss(test_name);
   $display("%0d: training requests after LINK_UP: A %0d, B %0d", cycle, train_rise_a, train_rise_b);
   if (train_rise_a != 1 || train_rise_b != 1) fail_test("expected one training request per side");
@@ -1371,8 +1367,6 @@ task automatic test_peer_reset_side(string reset_side, string variant);
   zero_slverr_watch   = 1;
   u_a_mgr.phase_limit = 0;
   u_b_mgr.phase_limit = 0;
-  if (stay == "a") u_a_mgr.accept_slverr = 1;
-  else u_b_mgr.accept_slverr = 1;
   link_up_both();
   start_traffic();
 
@@ -1426,6 +1420,8 @@ task automatic test_peer_reset_side(string reset_side, string variant);
   if (stay == "a") fresh_watch_a = 1;
   else fresh_watch_b = 1;
   $display("%0d: reset %s alone (%s)", cycle, reset_side, variant);
+  if (stay == "a") u_a_mgr.accept_slverr = 1;
+  else u_b_mgr.accept_slverr = 1;
   if (reset_side == "a") rst_n_a <= 1'b0;
   else rst_n_b <= 1'b0;
   repeat (10) @(posedge clk);
@@ -1582,8 +1578,6 @@ task automatic test_link_fail_partial();
   zero_slverr_watch = 1;
   u_a_mgr.phase_limit = 0;
   u_b_mgr.phase_limit = 0;
-  u_a_mgr.accept_slverr = 1;
-  u_b_mgr.accept_slverr = 1;
   link_up_both();
   start_traffic();
   wait_busy("a", 20000);
@@ -1693,6 +1687,8 @@ task automatic test_link_fail_partial();
   report_outstanding("b");
 
   // Kill the channel both ways
+  u_a_mgr.accept_slverr = 1;
+  u_b_mgr.accept_slverr = 1;
   train_rise_a = 0;
   train_rise_b = 0;
   u_ab.spoil_next = 32'h7FFF_FFFF;
