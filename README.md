@@ -240,5 +240,6 @@ a feature not yet complete.
 | Repeated resend check | `check_repeats` lets a flit go again for a NAK that reached the sender at least 191 cycles after the flit's last resend (both channel delays and the far turn of 17 cycles). Stale NAKs arrived 189 cycles after the resend, so the margin is one header period, and a longer far turn would let a wasted resend pass unflagged. The check counts second sends only: a first resend of a flit that the far side already holds is not counted. |
 | `replay_storm` measurement noise | The error-free reference is 116.36 B/cycle at every seed, yet the storm figure exceeds 100% at 9 of 17 sweep seeds, so the 20,000-cycle window carries a few points of noise. Seed 21 passes at 97.6%. |
 | Verilator `$past` | In a bound checker, `$past` of a combinational net returned stale values with Verilator 5.052, so the checkers keep their own history in flops. |
+| Counterexample tests | Each counterexample of the Murphi models must become a test. Cases 5 to 7 of the pipeline model (`doc/protocol_model.rst`, Counterexamples) have no directed test in the suite, and the mirror of case 1 and case 4 are tied to no named test. |
 | Testbench weaknesses | Found by reading and probing the testbench, and not mended: the wire checks of resend order, skips and repeats are off in `replay_storm` and in `rand_traffic` seeds 3 and 5, so a spurious resend that the receiver drops as a duplicate would pass there. A swap of BID between two outstanding writes with the same BRESP cannot be seen at the ports. `bry_link_order_sva` does not check at the end of a run that every sent flit was released, and the AXI-level drain check stands in for it. After a link failure, W beats with no strobes are accepted for the rest of the test. `regs_one` does not check its inner read of the model's register file. |
 | README length | The requirements ask for a short README. This one carries the whole results table and the known issues and is about 32 KB. |
