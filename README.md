@@ -124,7 +124,7 @@ row says otherwise, the replay and reorder depths are the default 256.
 | A resend lost again inside a range resend | recovery within 216 + `NAK_HOLDOFF` + 2 = 474 cycles | 364 cycles from the lost resend to the flit's first R beat at the far port | `make test TEST=resend_lost_in_run SEED=1` |
 | Regression | every test passes | 69 of 69 runs pass (3 unit testbenches, 65 top-level runs, the register map check) | `make test` |
 | RTL line and branch coverage | at least 90% each | 99.8% of lines (1,545 of 1,548), 97.8% of branches (1,390 of 1,421) | `make test`, then `make coverage` |
-| Cover points | every point hit | 106 of 107 hit, 1 excluded with its reason in `dv/coverage.vlt` (`c_b_full`, unreachable) | `make coverage` |
+| Cover points | every point hit | 110 of 111 hit, 1 excluded with its reason in `dv/coverage.vlt` (`c_b_full`, unreachable) | `make coverage` |
 | Mutants | every row killed or waived, at most two waived | 30 rows: the 28 rows of `dv/mutants/ci.list` killed, M21 and M25 waived | `make mutants` |
 | Waived mutants | proved equivalent by eqy or mcy | M21: 93 of 93 partitions proved (k-induction, depth 2 or 6), 344 s. M25: 133 of 133 proved at depth 2, 472 s. The control rows, which change a valid flag's reset value, are found not equivalent with a trace | `make formal PROOF=m21_eq`, `PROOF=m25_eq`, `PROOF=m21_control`, `PROOF=m25_control` |
 | Murphi models | pass, under 5 minutes each | 4 runs pass: `link_loss` 33 s, `link_reset` 7 s, `link_window` 125 s, `pipe` 82 s (73, 13, 429 and 131 s of processor time, 6 threads, load averages of 8.8 to 12.1, taken with the limits raised to 1,800 s for the measurement); 57 s, 9 s, 245 s and 110 s at load averages of 13 to 16, and `link_window` 122 s on a quieter machine | `make model` |
@@ -137,8 +137,8 @@ row says otherwise, the replay and reorder depths are the default 256.
 | `seq_order` proof | each sequenced flit is delivered once and in order, at sequence width 4 with 4-flit buffers | pass: unbounded by k-induction (smtbmc bitwuzla, induction length 10) at reorder depths 4 (284 s) and 2 (213 s), bounded at depth 31 (abc bmc3, 1,364 s and 1,166 s wall, 442 s and 382 s of processor time), covers reach a lost flit's release and the drop path, at load averages of 16 to 19 in the full `make formal` run. Alone: `bmc` 499 s, `bmc_drop` 396 s at load averages of 14 to 20 | `make formal PROOF=seq_order` |
 | `credit_bound` proof | no credit exceeds its buffer | pass: credit transport of two `bry_pack`, `bry_replay` and `bry_reorder` sides over the lossy channel unbounded by k-induction (111 s), assuming framing; framing from `bry_pack` to `bry_unpack` bounded at depth 14 (987 s wall, 331 s of processor time); covers reach an empty pool and a returned credit in every channel (168 s, 218 s), at load averages of 16 to 19 | `make formal PROOF=credit_bound` |
 | `resp_bound` proof | while the channel is clean, a pending response reaches its AXI port within a stated bound, at a stated depth | pass: one response leaves the near receive buffer at least every 33 cycles (34 at `s_axi`), bounded at depth 44 (608 s); credit returns within 13 cycles (383 s); covers reached (184 s), at load averages of 12 to 17 | `make formal PROOF=resp_bound` |
-| Proofs in CI | every proof of `formal/ci.list` passes within its limits | pass in `.ci/run` on six cores (`taskset -c 0-5`) in 1,815 s beside the mutants, the regression and a layout run, longest task `resp_bound` bmc 412 s against 1,020 s. Pass in two runs of the step alone in a six-slot job pool, 1,133 s and 922 s at load averages of 11 to 20, longest task `resp_bound` bmc 522 s against 1,020 s. In `.ci/run` held to two cores (`taskset -c 6,7`) with the present limits: pass in 2,828 s beside the mutants and the regression, longest task `resp_bound` bmc 305 s against 1,020 s, `credit_bound` frame 259 s against 1,020 s. CI runs both handshake proofs, `credit_bound` and `resp_bound` whole and `seq_order` with its bounded tasks at depth 24 | `make formal PROOF=formal/ci.list` |
-| CI run time | aims at half an hour | 2,495 s (42 minutes) held to six cores, 4,299 s (72 minutes) held to two cores; both on a clean clone with an empty HOME, all seven steps passing, beside a layout run (see Known issues) | `bash .ci/run` |
+| Proofs in CI | every proof of `formal/ci.list` passes within its limits | pass in `.ci/run` on six cores (`taskset -c 0-5`) on the present tree in 2,397 s beside the mutants, the regression, a layout run and a second regression, longest task `resp_bound` bmc 415 s against 1,020 s (1,815 s and 412 s on an earlier tree). Pass in two runs of the step alone in a six-slot job pool, 1,133 s and 922 s at load averages of 11 to 20, longest task `resp_bound` bmc 522 s against 1,020 s. In `.ci/run` held to two cores (`taskset -c 6,7`) with the present limits: pass in 2,828 s beside the mutants and the regression, longest task `resp_bound` bmc 305 s against 1,020 s, `credit_bound` frame 259 s against 1,020 s. CI runs both handshake proofs, `credit_bound` and `resp_bound` whole and `seq_order` with its bounded tasks at depth 24 | `make formal PROOF=formal/ci.list` |
+| CI run time | aims at half an hour | 2,920 s (49 minutes) held to six cores beside a layout run and a regression run, on the present tree; 4,299 s (72 minutes) held to two cores beside a layout run, before the present unit testbench limits, testbench checks and lint checks; both on a clean clone with an empty HOME, all seven steps passing (see Known issues) | `bash .ci/run` |
 | Response bound in simulation | within N = 2 x (31 + C) cycles in every top-level test | `bry_link_resp_sva` in every direction: longest wait for a response 172 cycles against N = 2 x (31 + C) = 410 (`rand_traffic` seed 5 with errors), 624 against 1,436 in `reset_quiet`, measured when the regression had 55 runs; the checker is bound in all 65 top-level runs of the present list, which pass | `make test` |
 | Gate-level bring-up and reads | pass | pass: both instances reach `LINK_UP` after about 1,080 cycles, 64 of 64 R beats match 123 cycles after the reads start, 12 min 55 s (278 s to compile, 496 s to simulate), peak 11.1 GB | `make synth`, then `make gls` |
 | Gate-level control outputs after reset, from X | every control output known | pass: 36 control outputs of each instance known in the 8 cycles after reset (the READY and VALID outputs, the AXI response and request control fields, `apb_pready`, `apb_pslverr`, `phy_train_req`, `phy_tx_valid`, `phy_tx_sos`) | `make gls` |
@@ -233,7 +233,7 @@ a feature not yet complete.
 | Layout | `bry_lsm`, `bry_axi_mgr`, `bry_unpack_bq`, `bry_unpack_axq` and `bry_unpack_parse` pass. `bry_axi_mgr` closed on its third attempt, the first on its pin-sized die. `bry_protect_tx` did not close in two attempts (best: routed with 0 DRC and no negative slack at WC and BC, but 3 slew violations at WC on CRC pins, 330.2 ps against 320 ps) and ran before the 10% slew margin was set. `bry_reorder` did not route in two attempts (best: clock tree passed with setup +279.2 ps and hold +10.0 ps, TNS 0; global routing left horizontal congestion beside the row banks). It now has its tiles placed as columns facing routing channels, taken through global placement only, so it still has its two further attempts to run. `bry_axi_sub`, `bry_pack`, `bry_replay`, `bry_protect_rx` and three other parts of `bry_unpack` (`place`, `rbuf`, `wbuf`) have not been laid out. A unit of 30,000 to 50,000 cells needs one to two and a half hours and 11 to 19 GB here, so at most one layout runs at a time. |
 | Layout settings | The port pin counts of the pin-sized dies are typed into `syn/config.mk`. `make lint` elaborates every flat-port wrapper and fails when a listed count or its die side differs from the wrapper, but it does not apply the utilization rule to the units that are not listed, because their area is known only after synthesis (`syn/check_pins.py --synth-stat FILE` applies it from the synthesis report of a `make pnr` run). The rule's figures are written again in that script, and the wrappers themselves are not linted. `bry_unpack_place` is 10% utilized on its 242 um die, so its cells may gather far from its pins (not yet routed). On the `bry_reorder` floorplan the grid step removes the vias to M2 where three VDD straps overlap the start of the channel rows by 0.012 um (708 PDN-0195 warnings), and places no via where two VSS straps overlap the ends of tile pins by 0.02 um (352 PDN-0110). OpenROAD's `check_power_grid -floorplanning` finds VDD and VSS connected to every tile and every row, and the flow of this unit now stops at the grid step if either net is not connected. In five of the eight channels the rows are fed by one strap of each net, so a cell can be 5.35 um from its VDD strap against 2.7 um in the open rows, and IR drop has not been analyzed. On `bry_axi_sub_rtab` the top and right edges are 85% and 81% full of pin places though the die has 2.05 places per pin overall. On `bry_axi_sub_wstage` the power grid step removed the M2 to M5 vias of one VSS strap at 115 rows (PDN-0195), and the grid's connectivity there was not checked. |
 | Synthesis limits | The netlist is not buffered before placement, so it has 390 slew and 95 capacitance violations, and hold at the fast corner is negative (-30 ps) on paths from input ports into macro write pins, which is left to layout. In the `bry_axi_mgr` layout the flow inserted 1,555 hold buffers and estimated +30.7 ps of hold slack after global route, but that run did not finish. `make synth` took 29 min 37 s beside other builds. |
-| CI time | `.ci/run` aims at half an hour and takes longer. On a clean clone with an empty HOME, held to six cores (`taskset -c 0-5`) beside a two-core CI run and a layout run, it passed in 2,495 s (42 minutes): simulators 1,141 s, then the regression 1,063 s, with the mutants (2,480 s) and the proofs (1,815 s) beside them. Held to two cores (`taskset -c 6,7`) beside a layout run on the other six, it passed in 4,299 s (72 minutes): simulators 1,132 s, then the regression 3,140 s, with the mutants (3,142 s) and the proofs (2,828 s) beside them. That run was on the tree before the Verible format check joined `make lint`, which adds seconds. The two-core run needed two runner changes: no unit testbench has an outer wall-clock limit, which had counted the wait of `reorder_unit` for pool slots, and mutants build with one compile job on a pool of fewer than four slots, where a two-job build held one slot while it waited for the other. Each unit script now limits its own builds (30 minutes) and runs (15 minutes) from the time they hold a slot and reports a stopped one as a time-out, never a kill. That change came after the two-core run. |
+| CI time | `.ci/run` aims at half an hour and takes longer. On a clean clone of the present tree with an empty HOME, held to six cores (`taskset -c 0-5`) beside a layout run and a regression run, it passed in 2,920 s (49 minutes): simulators 1,807 s, then the regression 873 s, with the mutants (2,895 s) and the proofs (2,397 s) beside them. An earlier tree took 2,495 s beside a two-core CI run and a layout run. Held to two cores (`taskset -c 6,7`) beside a layout run on the other six, it passed in 4,299 s (72 minutes): simulators 1,132 s, then the regression 3,140 s, with the mutants (3,142 s) and the proofs (2,828 s) beside them. That run was on the tree before the Verible format and pin count checks joined `make lint` and before the testbench audit's checks. The two-core run needed two runner changes: no unit testbench has an outer wall-clock limit, which had counted the wait of `reorder_unit` for pool slots, and mutants build with one compile job on a pool of fewer than four slots, where a two-job build held one slot while it waited for the other. Each unit script now limits its own builds (30 minutes) and runs (15 minutes) from the time they hold a slot and reports a stopped one as a time-out, never a kill. That change came after the two-core run and is in the six-core run. |
 | Buffer sizes | The requirements size the replay and reorder buffers at 128 flits and the R and W buffers at 256 beats, each a 32 KiB SRAM macro. The block departs from all three. The replay and reorder depths default to 256 flits, because at 128 `replay_storm` missed its 97% target at seed 11 (96.99%, `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100 DEPTH=128`). The R and W buffers hold 512 beats, because with 256 beats of R credit the pool ran dry during every replay hold and `replay_storm` could not reach 97% (DR11 in `doc/design_review.rst`). Each buffer is built from several 8 KiB ASAP7 macros behind the RAM wrapper, because the flow's ASAP7 platform has no larger macro that the wrapper maps to. The depths are parameters and 128 flits remains legal. |
 | `replay_storm` at a reorder depth of 128 | With the send window of 256 against a reorder buffer of 128, the receiver drops flits that arrive too far ahead (97 to 364 a run in the earlier sweep) and asks for them again, and the efficiency falls below 97% at three of seven seeds (89.2% at worst), five before the resend-run changes. Both depths default to 256, where every seed run reaches the target. |
 | Seed dependence of the loss tests | `lost_flit`, `resend_corrupt`, `two_lost`, `range_nak_wrap` and `loss_ab` place their losses by construction, so a seed moves only the link-up time by a few cycles, and seeds 2 to 8 of the sweep gave the same figures. `double_loss` alternates between losses 20 and 60 flits apart. |
