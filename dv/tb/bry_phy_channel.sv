@@ -24,6 +24,7 @@ module bry_phy_channel #(
 );
 
   localparam int SeqSpace = 1024;
+  localparam logic [1:0] StateSync = 2'd1;
   localparam logic [1:0] StateRun = 2'd2;
 
   typedef struct {
@@ -86,6 +87,21 @@ module bry_phy_channel #(
   int ack_after_spoil = -1;
   int tail_nulls = 8;
   bit tail_drop = 0;
+
+  // Drop every SYNC flit, and every RUN NULL flit up to the first DATA flit, so that the far
+  // receiver sees the first RUN flit of the session, DATA 0, right after the FRESH flits
+  bit skip_sync = 0;
+  longint skipped_sync = 0;
+  longint skipped_null = 0;
+
+  // Spoil the new DATA flit sent directly before the next resend. The flit has passed the
+  // ingress by then, so it is spoiled in the delay line.
+  int spoil_before_resend = 0;
+  int spoiled_before_resend = -1;
+  bit last_new_valid = 0;
+  int last_new_seq = 0;
+  int last_new_ptr = 0;
+  longint last_new_cycle = 0;
 
   // Resend checks on the wire. A resend may trail the header that freed its flit by the two
   // instances' pipelines, which the margin covers.
@@ -1169,6 +1185,20 @@ module bry_phy_channel #(
     note_loss(tail_seq, tail_cycle);
   endfunction
 
+  function automatic void spoil_last_new();
+    line_data[last_new_ptr][wire_bit(0)+:8] ^= 8'h5A;
+    line_data[last_new_ptr][wire_bit(3)+:8] ^= 8'hC3;
+    line_header[last_new_ptr] = 1'b0;
+    line_bad[last_new_ptr] = 1'b1;
+    line_fixed[last_new_ptr] = 0;
+    spoiled++;
+    spoil_before_resend--;
+    spoiled_before_resend = last_new_seq;
+    note_loss(last_new_seq, last_new_cycle);
+    $display("%0d %s: DATA %0d, sent in cycle %0d, spoiled in the delay line before resend %0d",
+             cycle, Name, last_new_seq, last_new_cycle, flit_seq);
+  endfunction
+
   function automatic void note_loss(int seq, longint at);
     if (lost_pending[seq]) return;
     lost_pending[seq] = 1;
@@ -1279,6 +1309,24 @@ module bry_phy_channel #(
           apply_rules(header[0], flit_seq, header[0] && first_sent[flit_seq] != cycle);
         end
 
+        // Hide the handshake's SYNC flits and the RUN NULL flits before DATA 0
+        if (skip_sync && (header[2:1] == StateSync || (header[2:1] == StateRun && !header[0]))) begin
+          flit_dropped = 1;
+          dropped++;
+          if (header[2:1] == StateSync) skipped_sync++;
+          else skipped_null++;
+        end else if (skip_sync && header[2:1] == StateRun) begin
+          skip_sync = 0;
+          $display("%0d %s: DATA %0d let through after %0d SYNC and %0d RUN NULL flits dropped",
+                   cycle, Name, flit_seq, skipped_sync, skipped_null);
+        end
+
+        // Spoil the new flit before a resend, and remember this one if it is new
+        if (spoil_before_resend > 0 && flit_data && first_sent[flit_seq] != cycle &&
+            last_new_valid) begin
+          spoil_last_new();
+        end
+
         // Spoil the first flit that carries a chosen ack, and note the ack of the next one
         if (header[2:1] == StateRun && ack_spoiled >= 0 && ack_after_spoil < 0) begin
           ack_after_spoil = int'(header[22:13]);
@@ -1322,6 +1370,13 @@ module bry_phy_channel #(
         if (flit_data) begin
           if (flit_spoiled || flit_dropped) note_loss(flit_seq, cycle);
           else note_delivery(flit_seq);
+        end
+        last_new_valid = flit_data && first_sent[flit_seq] == cycle && !flit_spoiled &&
+            !flit_dropped;
+        if (last_new_valid) begin
+          last_new_seq   = flit_seq;
+          last_new_ptr   = write_ptr;
+          last_new_cycle = cycle;
         end
         capturing = flit_data && flit_seq == capture_seq && first_sent[flit_seq] == cycle;
         if (capturing) capture_cycle = cycle;
@@ -1419,6 +1474,11 @@ module bry_phy_channel #(
       RxUp: return "UP";
       default: return "DISABLED";
     endcase
+  endfunction
+
+  // The receiver is aligning, so its transmitter runs, and its quiet time has not ended
+  function automatic bit rx_quiet_align();
+    return rx_state == RxAlign && cycle < quiet_end;
   endfunction
 
   // Count one flit whose half 0 reached the receiver in open_cycle
