@@ -106,6 +106,17 @@ module bry_lsm_cov
   c_hs_stale_peer :
   cover property (@(posedge clk) rst_n && hs_q == LinkFresh && peer_valid && peer_state == LinkRun);
 
+  // SYNC moves to RUN on a RUN header, as it does when the peer's SYNC flits are lost
+  c_hs_sync_to_run_on_run :
+  cover property (@(posedge clk) rst_n && hs_q == LinkSync && peer_valid && peer_state == LinkRun);
+
+  // Count those moves for the directed tests
+  int sync_to_run_on_run = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && hs_q == LinkSync && peer_valid && peer_state == LinkRun) sync_to_run_on_run++;
+  end
+
 endmodule
 
 bind bry_lsm_fsm bry_lsm_cov u_lsm_cov (

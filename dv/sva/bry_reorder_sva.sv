@@ -114,6 +114,18 @@ module bry_reorder_sva
     end
   end
 
+  // Count the arrivals behind a release, with the last one's sequence number, for the directed
+  // tests
+  int behind_release = 0;
+  int behind_release_seq = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && in_data && (in_dist == '0) && (valid_q == '0) && ram_out_q) begin
+      behind_release++;
+      behind_release_seq = int'(rel_q);
+    end
+  end
+
   // One flit enters bry_unpack per cycle at most, in consecutive sequence order
   a_one_source :
   assert property (!(ram_out_q && (cut || cut_row1_q)));
@@ -208,6 +220,11 @@ module bry_reorder_sva
 
   c_drop_ahead :
   cover property (in_data && in_beyond);
+
+  // The expected flit arrives with nothing held while the read of the last held flit lands, so
+  // it is stored behind that flit instead of passing straight through
+  c_arrive_behind_release :
+  cover property (in_data && (in_dist == '0) && (valid_q == '0) && ram_out_q);
 
   c_range_nak :
   cover property (nak_tx && nak_mode == NakRange);

@@ -16,8 +16,16 @@ module bry_replay_cov #(
     input logic            take_resend,
     input logic [SeqW-1:0] held_span,
     input logic            resend_on,
-    input logic            data_ok
+    input logic            data_ok,
+    input logic            phase,
+    input logic            slot_resend,
+    input logic [SeqW-1:0] slot_seq,
+    input logic            hold_load,
+    input logic            hold_drain,
+    input logic            bypass
 );
+
+  localparam int unsigned SeqSpace = 1 << SeqW;
 
   // Remember the last NAK acted on
   logic            last_nak_valid_q;
@@ -67,6 +75,51 @@ module bry_replay_cov #(
   c_retrain_in_resend :
   cover property (@(posedge clk) disable iff (!rst_n) resend_on && !data_ok);
 
+  // Row 1 of a new flit waits in the write-holding register and drains to the SRAM, and a
+  // resend takes row 1 from the register
+  c_hold_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) hold_drain);
+  c_hold_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n) phase && bypass);
+
+  // Record the last cycle of each step by sequence number, for the directed tests
+  longint hold_loaded_at[SeqSpace];
+  longint hold_drained_at[SeqSpace];
+  longint bypass_at[SeqSpace];
+  longint ram_row1_at[SeqSpace];
+  int held_seq = -1;
+  int hold_loads = 0;
+  int hold_drains = 0;
+  int bypasses = 0;
+  longint cycle = 0;
+
+  initial begin
+    foreach (hold_loaded_at[i]) begin
+      hold_loaded_at[i] = -1;
+      hold_drained_at[i] = -1;
+      bypass_at[i] = -1;
+      ram_row1_at[i] = -1;
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && hold_load) begin
+      held_seq = int'(slot_seq);
+      hold_loaded_at[held_seq] = cycle;
+      hold_loads++;
+    end else if (rst_n && hold_drain && held_seq >= 0) begin
+      hold_drained_at[held_seq] = cycle;
+      hold_drains++;
+    end
+    if (rst_n && phase && slot_resend && bypass) begin
+      bypass_at[slot_seq] = cycle;
+      bypasses++;
+    end else if (rst_n && phase && slot_resend) begin
+      ram_row1_at[slot_seq] = cycle;
+    end
+  end
+
 endmodule
 
 // Bound at the top, where the reorder depth is known
@@ -86,5 +139,11 @@ bind bry_top bry_replay_cov #(
     .take_resend   (u_replay.take_resend),
     .held_span     (u_replay.held_span),
     .resend_on     (u_replay.resend_on),
-    .data_ok       (link.data_ok)
+    .data_ok       (link.data_ok),
+    .phase         (u_replay.phase),
+    .slot_resend   (u_replay.slot_resend),
+    .slot_seq      (u_replay.slot_seq),
+    .hold_load     (u_replay.hold_load),
+    .hold_drain    (u_replay.hold_drain),
+    .bypass        (u_replay.bypass)
 );
