@@ -821,6 +821,29 @@ def gen_drop_catch_up(model, rng):
     stream_reads(model, 160, 15)
 
 
+def gen_hold_burst(model, rng):
+    """One 16-beat read into an idle link, then a stream of reads."""
+    side = model.sides["a"]
+    side.read(0, 0x0000_1000_0000, 15, 7, INCR)
+    model.barrier()
+    for index in range(32):
+        side.read(index % 16, 0x0000_1100_0000 + index * 2048, 15, 7, INCR)
+
+
+# Bring-up cases
+
+
+def gen_run_on_data(model, rng):
+    fresh_session(model, rng, "ab", 60, 0x0000_3000_0000, 0x0000_4000_0000)
+
+
+def gen_bring_up_reset(model, rng, reset_side):
+    """A read in DATA 0 of the reset side's old session, then a new session."""
+    model.sides[reset_side].read(1, 0x0000_1000_0000, 15, 7, INCR)
+    model.new_session()
+    fresh_session(model, rng, "ab", 24, 0x0000_3000_0000, 0x0000_4000_0000)
+
+
 GENERATORS = {
     "rd_stream": gen_rd_stream,
     "replay_storm": gen_rd_stream,
@@ -868,6 +891,12 @@ GENERATORS = {
     "range_nak_wrap": gen_range_nak_wrap,
     "loss_ab": gen_loss_ab,
     "drop_catch_up": gen_drop_catch_up,
+    "hold_bypass": gen_hold_burst,
+    "hold_drain": gen_loss_stream,
+    "release_arrive": gen_hold_burst,
+    "run_on_data": gen_run_on_data,
+    "bring_up_reset_a": lambda model, rng: gen_bring_up_reset(model, rng, "a"),
+    "bring_up_reset_b": lambda model, rng: gen_bring_up_reset(model, rng, "b"),
 }
 GENERATORS.update({
     "train_done_drop": gen_retrain,

@@ -702,6 +702,7 @@ module bry_tb_top #(
   `include "bry_tests_rxcov.svh"
   `include "bry_tests_resend.svh"
   `include "bry_tests_proto.svh"
+  `include "bry_tests_model.svh"
   `include "bry_tests.svh"
 
 endmodule
