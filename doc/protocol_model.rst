@@ -449,8 +449,9 @@ Counterexamples
 ---------------
 
 Each case below was found while the models were written, with the rule shown
-under "faulty rule". Each must become a directed test that expects the
-behavior in the "expected" column.
+under "faulty rule". Each is run by a directed test of the two-instance
+testbench, listed after the table, that expects the behavior in the
+"expected" column.
 
 .. list-table::
    :header-rows: 1
@@ -509,6 +510,69 @@ behavior in the "expected" column.
      - The arriving flit is stored and released after the held one.
      - Cut-through and release send two rows to unpack in one cycle.
      - cut-through without checking the release engine
+
+The tests of cases 1 and 4 to 7 make their scenario happen by construction
+and fail unless a check shows that it happened. Every test checks the expected
+behavior at the ports: each transaction completes once with the model's data,
+and the error counters show no protocol error, retrain or link failure. You
+run one with ``make test TEST=name``, and the checks of each test are listed
+under Tests in Verification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - test
+     - how the scenario is made
+   * - 1
+     - ``bring_up_reset_a``
+     - The channel from A is 600 cycles long and the one from B 300, so A
+       reaches RUN first. A sends DATA 0 with a read as soon as it is up and is
+       reset and enabled again before the flit reaches B. SYNC flits that B
+       sent in the old session must reach A while it aligns inside its quiet
+       time.
+   * - 1, mirror
+     - ``bring_up_reset_b``
+     - The same with A and B exchanged.
+   * - 1, related
+     - ``reset_quiet``
+     - The instance in SYNC (B) is reset instead, and A's DATA 0 reaches it
+       inside its quiet time (DR18 of the design review).
+   * - 2
+     - ``drop_catch_up``, ``two_lost``
+     - ``drop_catch_up`` runs at a reorder depth of 128 below the send window,
+       so flits beyond the reorder buffer are dropped. It fails unless they
+       are NAK'd as one range from the first dropped flit and resent without
+       a protocol error. ``two_lost`` loses two consecutive flits inside the
+       window and expects one RANGE NAK for both.
+   * - 3
+     - ``lost_flit``
+     - One flit is lost in a stream, so the flits behind it arrive and the far
+       side reports it in a SINGLE NAK with their run as the ack. The test
+       fails unless the lost flit is delivered again within 216 cycles. It
+       does not check the NAK mode.
+   * - 4
+     - ``run_on_data``
+     - B is enabled first. The channel drops A's SYNC flits and A's RUN NULL
+       flits before its first DATA flit, so B sees A's FRESH flits and then
+       DATA 0 in RUN.
+   * - 5
+     - ``hold_bypass``
+     - B's ``REPLAY_TIMEOUT`` is 1, so a full resend follows the second new flit
+       of a burst into an idle link. The channel spoils that new flit, whose
+       only good copy is then the resend with row 1 from the write-holding
+       register.
+   * - 6
+     - ``hold_drain``
+     - One flit is lost in a stream, and the channel spoils the new flit sent
+       directly before its resend. That flit's row 1 waits in the register,
+       drains, and is read from the SRAM when the flit is resent.
+   * - 7
+     - ``release_arrive``
+     - B's ``REPLAY_TIMEOUT`` is 1 and its first flit is spoiled. The full
+       resend fills the gap at A, its copy of the second flit is a duplicate,
+       and the next new flit arrives while the read of the held second flit
+       lands.
 
 The following variants were also run and passed, so they are not correctness
 faults. A NAK may restart a running resend, which is safe but gives the resend

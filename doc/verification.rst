@@ -102,6 +102,13 @@ test needs it, and checks that watch the resends on the wire.
    * - ``spoil_ack``
      - Spoils the flit whose header first acknowledges a given sequence
        number
+   * - ``spoil_before_resend``
+     - Spoils the new DATA flit sent directly before the next resend. That
+       flit has passed the ingress by then, so it is spoiled in the delay
+       line.
+   * - ``skip_sync``
+     - Drops every SYNC flit, and every RUN NULL flit up to the first DATA
+       flit
    * - ``check_order``
      - Fails a resent flit that lies neither in a NAK'd range nor in the
        range held when a full resend began, a new flit beyond the send
@@ -226,7 +233,12 @@ top. The RTL modules contain no assertions.
 
 The cover points are in the files ``bry_*_cov.sv`` of ``bry_axi_sub``,
 ``bry_pack``, ``bry_replay``, ``bry_protect`` and ``bry_lsm``, and in the
-cover statements of several checkers.
+cover statements of several checkers. ``bry_replay_cov``,
+``bry_reorder_sva`` and ``bry_lsm_cov`` also count the internal steps that
+the tests of the protocol model cases look for: the write-holding register
+loaded, drained and read by a resend, a resend row 1 read from the SRAM, an
+expected flit that arrives behind a landing release read, and a move from SYNC
+to RUN on a RUN header.
 
 Tests
 -----
@@ -421,6 +433,30 @@ cycles.
    * - ``full_resend_retrain``
      - 1
      - ``one_side_retrain`` with ``check_runs`` on
+   * - ``hold_bypass``
+     - 1
+     - B's ``REPLAY_TIMEOUT`` is 1 while A's first read goes into an idle
+       link, so a full resend follows the burst's second new flit directly.
+       ``spoil_before_resend`` spoils that flit. The test fails unless B
+       counted a full resend, the flit's row 1 went into the write-holding
+       register, the flit was resent with row 1 from the register before the
+       register drained, and that resend was the copy that reached A. The
+       timer is then set back and 32 more reads run, with ``check_runs`` on
+       and ``check_timeout`` off while the timer is 1.
+   * - ``hold_drain``
+     - 1
+     - One flit is spoiled in a stream, and ``spoil_before_resend`` spoils
+       the new flit sent directly before its resend. The test fails unless
+       that flit's row 1 went into the register, drained, and was read from
+       the SRAM when the flit was resent, never from the register. Both flits
+       are delivered within 216 cycles.
+   * - ``release_arrive``
+     - 1
+     - As ``hold_bypass``, with B's first flit spoiled instead. The full resend
+       fills the gap at A. The test fails unless A's reorder unit saw an
+       expected flit arrive with nothing held while a release read landed,
+       which it must store and release after the held flit. Flit 0 is
+       delivered within 216 cycles.
 
 .. list-table:: Link state, failure and reset tests
    :header-rows: 1
@@ -523,6 +559,27 @@ cycles.
        arrives inside B's quiet time. Neither side leaves FRESH within 1,024
        cycles of its reset, nothing of the old session reaches ``m_axi``, and
        the new session runs (DR18).
+   * - ``bring_up_reset_a``, ``bring_up_reset_b``
+     - 1
+     - One-way delays of 600 cycles from the named instance and 300 to it, so
+       that it reaches RUN first. It sends DATA 0 with a read while the other
+       instance is in SYNC (checked in STATUS), and is reset and enabled again
+       before DATA 0 arrives. The test fails unless a SYNC flit that the other
+       instance sent before its clear reaches the reset one while it aligns
+       inside its quiet time. The reset instance stays FRESH for 1,024 cycles,
+       the other counts one peer reset, neither side counts a protocol error,
+       retrain or link failure, neither ``m_axi`` presents a request between
+       the clear and the new session, and the new session runs with no flit
+       resent.
+   * - ``run_on_data``
+     - 1
+     - B is enabled 1,124 cycles before A, and ``skip_sync`` drops A's SYNC
+       flits and its RUN NULL flits before DATA 0. A starts its traffic when
+       it is up. The test fails unless A's SYNC flits were dropped, B saw
+       A's FRESH flits, the next flit B saw was DATA 0 in RUN while B was in
+       SYNC, and B moved from SYNC to RUN on a RUN header. Both come up, A
+       resends nothing, and neither side counts a protocol error, retrain,
+       link failure, peer reset or resend.
    * - ``proto_rsvd_tag``
      - 1
      - A flit with reserved tags is forced onto A's packer output. B drops
@@ -576,16 +633,3 @@ testbenches are built without coverage and are not counted.
 
 The figures of the last regression and coverage runs, and the known issues,
 are kept in the README.
-
-Cases still to be written
--------------------------
-
-These cases come from the design review and from the Counterexamples section
-of Protocol models. Each is to become a directed test. Until then it is
-covered only where the table of Design review says so.
-
-* The pipeline cases 5 to 7 of the counterexamples: a new flit followed
-  directly by a replay-timeout full resend that includes it, a new flit
-  followed directly by a resend slot, and a gap that fills while a release
-  is still on the output. ``reorder_unit`` runs the last one at unit level
-  only.
