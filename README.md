@@ -146,6 +146,7 @@ row says otherwise, the replay and reorder depths are the default 256.
 | Layout of `bry_unpack_bq` at 320 MHz | routed, no DRC, no negative slack at WC and BC | pass: routed (3,977 nets), 0 DRC, setup WNS +1,761.4 ps at WC (TNS 0) and +1,819.4 ps at BC, hold +61.9 ps at WC and +39.8 ps at BC, 4,393 cells, 0 slew and capacitance violations, 16 min, peak 2.7 GB | `make pnr UNIT=bry_unpack_bq` |
 | Layout of `bry_unpack_axq` at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC | pass with the present settings (pins two tracks apart, 30% utilization, 10% slew and capacitance margin): routed (29,925 nets), 0 DRC after 5 detailed-routing iterations (7,337 violations after the first), setup WNS +1,370.7 ps at WC (TNS 0) and +1,779.1 ps at BC, hold +63.9 ps at WC and +39.6 ps at BC (TNS 0), 31,835 cells, 0 slew and capacitance violations at WC and BC, 37 min, peak 11.5 GB | `make pnr UNIT=bry_unpack_axq` |
 | Layout of `bry_unpack_parse` at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC | pass with the present settings (die sized from its 3,872 port pins, 140 um square, pins two tracks apart, 10% slew and capacitance margin): routed (38,240 nets), 0 DRC after 8 detailed-routing iterations (9,021 violations after the first, 974 after the second), setup WNS +1,088.8 ps at WC (TNS 0) and +1,967.6 ps at BC, hold +39.1 ps at WC and +17.2 ps at BC (TNS 0), 38,992 cells, 0 slew and capacitance violations at WC and BC, 1 h 01 min, peak 15.0 GB in the flow's logs (15.8 GB resident by `time -v`). An earlier run with the same settings was stopped for time in detailed routing | `make pnr UNIT=bry_unpack_parse` |
+| Layout of `bry_unpack_rbuf` at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC | not finished in its first attempt (30% utilization, pins two tracks apart, 10% slew and capacitance margin), stopped for time after 1 h 11 min beside a CI run and a regression run: placement and clock tree passed, and the hold repair inserted 7,161 hold buffers (47,086 cells before, 54,247 after). Routability-driven placement ended with a routing overflow estimate of 660, and global routing was at its 15th of 30 extra iterations to remove overflow when stopped | `make pnr UNIT=bry_unpack_rbuf` |
 | Layout of `bry_protect_tx` at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC | not closed in two attempts. Second attempt, pins one track apart, 30% utilization: routed (36,799 nets), 0 DRC after 8 detailed-routing iterations (8,413 violations after the first), setup WNS +1,905.4 ps at WC (TNS 0) and +2,419.4 ps at BC, hold +10.3 ps at WC and +10.8 ps at BC (TNS 0), 38,194 cells, 0 capacitance violations, but 3 slew violations at WC (CRC pins of the row 1 checker, 330.2 ps against 320 ps), 2 h 20 min, peak 16.7 GB (detailed routing, 5 threads, beside the CI and synthesis runs). The flow now repairs slew and capacitance with a 10% margin, which this run did not have. First attempt stopped for time 40% into the first detailed-routing pass | `make pnr UNIT=bry_protect_tx` |
 | Layout of `bry_reorder` at 320 MHz | routed, no DRC, no negative slack at WC and BC | not routed in two attempts. Second attempt, 6 um macro halo, 30% utilization: placement and clock tree passed (59,336 instances after 1,727 hold buffers, setup slack +279.2 ps and hold +10.0 ps after the clock tree, TNS 0). Global routing still had overflow, horizontal congestion next to the row banks, after 30 extra iterations (about three hours); the router then dropped the clock net's non-default rule and began a second round of 30, in which the run was stopped for time. First attempt, 2 um halo and 40% utilization: stopped in clock tree synthesis, when detailed placement could not legalize 6,329 hold buffers | `make pnr UNIT=bry_reorder` |
 | Layout of `bry_axi_mgr` at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC | pass on the third attempt, the first on a die sized from its 4,832 port pins (174 um square, pins two tracks apart, 10% slew and capacitance margin): routed (46,199 nets), 0 DRC after 5 detailed-routing iterations (8,815 violations after the first, 911 after the second), setup WNS +1,341.0 ps at WC (TNS 0) and +1,736.2 ps at BC, hold +33.5 ps at WC and +14.8 ps at BC (TNS 0), 49,406 cells with 4,187 hold buffers, 16 macros, 0 slew and capacitance violations at WC and BC, 1 h 12 min, peak 17.8 GB in the flow's logs (18.7 GB resident by `time -v`), beside a two-core CI run. The two earlier attempts, with pins one track apart on a die sized from 30% utilization, did not finish detailed routing (6,800 violations 40% into the second pass at 16.5 GB when stopped for time) | `make pnr UNIT=bry_axi_mgr` |
@@ -230,7 +231,7 @@ a feature not yet complete.
 | Register map check | `reg_map` compares the testbench's register package and the Python model's table with `sw/bry_regs.h`. The header gives no masks for the counter registers, so their widths are not compared, and the RTL's own offsets are checked only by the `regs` test in simulation. |
 | `credit_bound`, `resp_bound` proofs | Both pass on narrow harnesses, with limits. The unbounded credit proof assumes framing from `bry_pack` to `bry_unpack`, which is proved to depth 14 only (about three flits); the receive buffers of the credit and response harnesses are counters that stand in for `bry_unpack`. The response bound is proved to depth 44, on a clean channel, with requests from one side and one ID bit; a planted fault that skips B in the credit rotation was not caught by the bound assertion within 41 steps (the credit-return assertion caught it). The full-width two-instance harness did not finish model preparation and was removed. Beyond these limits the bound checkers `bry_link_credit_sva` and `bry_link_resp_sva` check every top-level test. |
 | Mutants M21, M25 | Waived as equivalent and proved so by eqy, but the proofs are not part of CI and the mutant runner does not check that a cited proof passes. The registers around each changed line are left unmatched, so eqy proves that the mutant refines the unit from an undefined start of those registers, which is eqy's own rule and slightly weaker than the same power-up state for both. |
-| Layout | `bry_lsm`, `bry_axi_mgr`, `bry_unpack_bq`, `bry_unpack_axq` and `bry_unpack_parse` pass. `bry_axi_mgr` closed on its third attempt, the first on its pin-sized die. `bry_protect_tx` did not close in two attempts (best: routed with 0 DRC and no negative slack at WC and BC, but 3 slew violations at WC on CRC pins, 330.2 ps against 320 ps) and ran before the 10% slew margin was set. `bry_reorder` did not route in two attempts (best: clock tree passed with setup +279.2 ps and hold +10.0 ps, TNS 0; global routing left horizontal congestion beside the row banks). It now has its tiles placed as columns facing routing channels, taken through global placement only, so it still has its two further attempts to run. `bry_axi_sub`, `bry_pack`, `bry_replay`, `bry_protect_rx` and three other parts of `bry_unpack` (`place`, `rbuf`, `wbuf`) have not been laid out. A unit of 30,000 to 50,000 cells needs one to two and a half hours and 11 to 19 GB here, so at most one layout runs at a time. |
+| Layout | `bry_lsm`, `bry_axi_mgr`, `bry_unpack_bq`, `bry_unpack_axq` and `bry_unpack_parse` pass. `bry_axi_mgr` closed on its third attempt, the first on its pin-sized die. `bry_protect_tx` did not close in two attempts (best: routed with 0 DRC and no negative slack at WC and BC, but 3 slew violations at WC on CRC pins, 330.2 ps against 320 ps) and ran before the 10% slew margin was set. `bry_reorder` did not route in two attempts (best: clock tree passed with setup +279.2 ps and hold +10.0 ps, TNS 0; global routing left horizontal congestion beside the row banks). It now has its tiles placed as columns facing routing channels, taken through global placement only, so it still has its two further attempts to run. `bry_axi_sub`, `bry_pack`, `bry_replay`, `bry_protect_rx` and two other parts of `bry_unpack` (`place`, `wbuf`) have not been laid out. The first attempt at `bry_unpack_rbuf` was stopped for time in global routing with overflow, after 7,161 hold buffers. A unit of 30,000 to 50,000 cells needs one to two and a half hours and 11 to 19 GB here, so at most one layout runs at a time. |
 | Layout settings | The port pin counts of the pin-sized dies are typed into `syn/config.mk`. `make lint` elaborates every flat-port wrapper and fails when a listed count or its die side differs from the wrapper, but it does not apply the utilization rule to the units that are not listed, because their area is known only after synthesis (`syn/check_pins.py --synth-stat FILE` applies it from the synthesis report of a `make pnr` run). The rule's figures are written again in that script, and the wrappers themselves are not linted. `bry_unpack_place` is 10% utilized on its 242 um die, so its cells may gather far from its pins (not yet routed). On the `bry_reorder` floorplan the grid step removes the vias to M2 where three VDD straps overlap the start of the channel rows by 0.012 um (708 PDN-0195 warnings), and places no via where two VSS straps overlap the ends of tile pins by 0.02 um (352 PDN-0110). OpenROAD's `check_power_grid -floorplanning` finds VDD and VSS connected to every tile and every row, and the flow of this unit now stops at the grid step if either net is not connected. In five of the eight channels the rows are fed by one strap of each net, so a cell can be 5.35 um from its VDD strap against 2.7 um in the open rows, and IR drop has not been analyzed. On `bry_axi_sub_rtab` the top and right edges are 85% and 81% full of pin places though the die has 2.05 places per pin overall. On `bry_axi_sub_wstage` the power grid step removed the M2 to M5 vias of one VSS strap at 115 rows (PDN-0195), and the grid's connectivity there was not checked. |
 | Synthesis limits | The netlist is not buffered before placement, so it has 390 slew and 95 capacitance violations, and hold at the fast corner is negative (-30 ps) on paths from input ports into macro write pins, which is left to layout. In the `bry_axi_mgr` layout the flow inserted 1,555 hold buffers and estimated +30.7 ps of hold slack after global route, but that run did not finish. `make synth` took 29 min 37 s beside other builds. |
 | CI time | `.ci/run` aims at half an hour and takes longer. On a clean clone of the present tree with an empty HOME, held to six cores (`taskset -c 0-5`) beside a layout run and a regression run, it passed in 2,920 s (49 minutes): simulators 1,807 s, then the regression 873 s, with the mutants (2,895 s) and the proofs (2,397 s) beside them. An earlier tree took 2,495 s beside a two-core CI run and a layout run. Held to two cores (`taskset -c 6,7`) beside a layout run on the other six, it passed in 4,299 s (72 minutes): simulators 1,132 s, then the regression 3,140 s, with the mutants (3,142 s) and the proofs (2,828 s) beside them. That run was on the tree before the Verible format and pin count checks joined `make lint` and before the testbench audit's checks. The two-core run needed two runner changes: no unit testbench has an outer wall-clock limit, which had counted the wait of `reorder_unit` for pool slots, and mutants build with one compile job on a pool of fewer than four slots, where a two-job build held one slot while it waited for the other. Each unit script now limits its own builds (30 minutes) and runs (15 minutes) from the time they hold a slot and reports a stopped one as a time-out, never a kill. That change came after the two-core run and is in the six-core run. |
@@ -240,6 +241,6 @@ a feature not yet complete.
 | Repeated resend check | `check_repeats` lets a flit go again for a NAK that reached the sender at least 191 cycles after the flit's last resend (both channel delays and the far turn of 17 cycles). Stale NAKs arrived 189 cycles after the resend, so the margin is one header period, and a longer far turn would let a wasted resend pass unflagged. The check counts second sends only: a first resend of a flit that the far side already holds is not counted. |
 | `replay_storm` measurement noise | The error-free reference is 116.36 B/cycle at every seed, yet the storm figure exceeds 100% at 9 of 17 sweep seeds, so the 20,000-cycle window carries a few points of noise. Seed 21 passes at 97.6%. |
 | Verilator `$past` | In a bound checker, `$past` of a combinational net returned stale values with Verilator 5.052, so the checkers keep their own history in flops. |
-| Counterexample tests | Each counterexample of the Murphi models must become a test. Cases 5 to 7 of the pipeline model (`doc/protocol_model.rst`, Counterexamples) have no directed test in the suite, and the mirror of case 1 and case 4 are tied to no named test. |
 | Testbench weaknesses | Found by reading and probing the testbench, and not mended: the wire checks of resend order, skips and repeats are off in `replay_storm` and in `rand_traffic` seeds 3 and 5, so a spurious resend that the receiver drops as a duplicate would pass there. A swap of BID between two outstanding writes with the same BRESP cannot be seen at the ports. `bry_link_order_sva` does not check at the end of a run that every sent flit was released, and the AXI-level drain check stands in for it. After a link failure, W beats with no strobes are accepted for the rest of the test. `regs_one` does not check its inner read of the model's register file. |
+| Repeated resend for a stale NAK | In `release_arrive` (`REPLAY_TIMEOUT` of 1) B resent flit 0 a second time for a SINGLE NAK 0 that A sent before B's full resend reached it, and A dropped the duplicate (CNT_NAK_RX 1, CNT_RESEND 3 for a two-flit full resend). The interface specification does not say how long a flit sent only by a full resend counts as recently resent, and the repeated-resend check on the wire counts every repeat as a due full resend at that timeout. It costs one flit slot, and no data is wrong. |
 | README length | The requirements ask for a short README. This one carries the whole results table and the known issues and is about 32 KB. |
