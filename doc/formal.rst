@@ -756,11 +756,12 @@ A response that the near port completes locally (an illegal burst, or SLVERR
 after a clear) lowers the count, which stops at zero. Such a completion can
 hide an owed response from the check for a while, but never makes it fail.
 
-The checker was run in every top-level test of the regression list, at the
-list's seeds and error rates, and held in all of them. The table gives the
-longest wait of either direction and channel. Cycles checked are the cycles
-with a response owed while the check ran, summed over both directions, and
-held off are those in an excused window.
+The checker was run in the 55 top-level runs that the regression list held
+when these figures were taken, at the list's seeds and error rates, and held
+in all of them. The table gives the longest wait of either direction and
+channel. Cycles checked are the cycles with a response owed while the check
+ran, summed over both directions, and held off are those in an excused
+window.
 
 ======================================================  ============  =====  =======  ========
 Test                                                    Longest wait  N      Checked  Held off
@@ -777,13 +778,13 @@ Test                                                    Longest wait  N      Che
 ``lost_flit``, seed 1                                   110           410    14,000   306
 ``drop_catch_up``, seed 1, REORDER_DEPTH 128            110           410    2,365    1,276
 ``reset_quiet``, seed 1, 600 cycles from A to B         624           1,436  1,892    0
-The other 43 runs                                       57 to 119     410
+The other 41 runs                                       57 to 119     410
 ======================================================  ============  =====  =======  ========
 
 In most runs the longest wait is about 110 cycles, the time that the first
 response after a pause takes to cross (87 cycles of it in the channel), well
-inside the first ack loop of N. ``bring_up`` and ``regs`` carry no responses, so their check
-never runs.
+inside the first ack loop of N. The table leaves out ``bring_up`` and
+``regs``, which carry no responses, so their check never runs.
 
 To see the check fail, a copy of the RTL (not kept) held the head of the R
 receive buffer back from ``bry_axi_sub`` for 2,000 cycles after its first 100

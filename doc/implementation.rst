@@ -1,0 +1,350 @@
+Implementation
+==============
+
+The block is implemented in ASAP7 with a single 320 MHz clock (3.125 ns),
+which the AXI, APB and PHY ports share. Timing is checked at the slow corner
+(WC) for setup and at the fast corner (BC) for hold. You synthesize and time
+the whole design with ``make synth``, simulate its netlist with ``make gls``
+and lay out one unit at a time with ``make pnr UNIT=name``. None of these
+runs in CI.
+
+Synthesis
+---------
+
+``make synth`` synthesizes the full-size design through the OpenROAD flow and
+times it with OpenSTA.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 50 18
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Synthesis, slow corner (WC), 3.125 ns
+     - no negative slack
+     - Worst setup slack +223.0 ps (W staging macro enable in
+       ``bry_axi_sub``, from the R staging read pointer of ``bry_axi_mgr``
+       through ``bry_pack``), TNS 0. Per unit: ``bry_axi_mgr`` +362.4 ps,
+       ``bry_replay`` +617.5 ps, ``bry_pack`` +1,078.9 ps, ``bry_reorder``
+       +1,142.1 ps, ``bry_unpack`` +1,318.3 ps, ports +1,406.2 ps,
+       ``bry_lsm`` +1,907.6 ps, ``bry_protect`` +2,212.0 ps. 29 min 37 s,
+       peak 2.3 GB.
+     - ``make synth``
+   * - Hold at the fast corner (BC), before buffering
+     - checked
+     - -30.0 ps, TNS -65,280 ps, only on paths from ``m_axi_rdata``,
+       ``s_axi_wdata`` and ``s_axi_wstrb`` into staging macro write pins
+       (2,176 endpoints: 1,024 in the R staging of ``bry_axi_mgr``, 1,152 in
+       the W staging of ``bry_axi_sub``), left to the hold repair of layout.
+       Every other path +1.76 ps or more (``bry_reorder`` bank write data),
+       the other units +21.1 ps or more. 390 slew and 95 capacitance
+       violations before buffering.
+     - ``make synth``. The endpoint count is from an OpenSTA query of every
+       negative hold endpoint on the same netlist.
+   * - Cells and area after synthesis
+     - none stated
+     - 576,770 cells, 164,482.4 um^2
+     - ``make synth``
+   * - Macros
+     - every array over 4,096 bits in a macro
+     - 8 fakeram7_256x256, 206 fakeregfile_128x64, 34 fakeregfile_64x64
+     - ``make synth``
+   * - Synthesis of ``bry_replay`` alone at WC and BC, present RTL
+     - no negative setup slack, hold checked
+     - The synthesis step of the ``bry_replay`` layout flow, timed with
+       ``syn/sta.tcl``: 68,842 cells, setup +343.2 ps at WC (TNS 0, on the
+       resend scan, which did not change), hold -5.7 ps at BC before
+       buffering (TNS -1,343.6 ps), only on input ports into replay RAM write
+       pins, the class left to the hold repair of layout.
+     - The synthesis step of ``make pnr UNIT=bry_replay``, then
+       ``syn/sta.tcl`` run by hand at WC and BC
+
+The synthesis and gate-level figures were taken on the RTL before its
+send-window function and its Verible reformatting. The design that
+``syn/elab.ys`` elaborates from the present RTL was written out as RTLIL and
+compared by hand with that of the earlier RTL. The two are identical apart
+from source-position attributes, so those figures stand for the present RTL.
+
+The netlist is not buffered before placement. It therefore has 390 slew and
+95 capacitance violations, and hold at the fast corner is negative (-30 ps)
+on paths from input ports into macro write pins. Both are left to layout. In
+the ``bry_axi_mgr`` layout the flow inserted 1,555 hold buffers and estimated
++30.7 ps of hold slack after global route, but that run did not finish.
+``make synth`` took 29 min 37 s beside other builds.
+
+Buffer sizes
+------------
+
+The requirements size the replay and reorder buffers at 128 flits and the R
+and W buffers at 256 beats, each a 32 KiB SRAM macro. The block departs from
+all three, and the depths were chosen by measurement.
+
+The replay and reorder depths default to 256 flits. At 128 flits for both
+buffers ``replay_storm`` missed its 97% target at one of three seeds (96.99%
+at seed 11, ``make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100
+DEPTH=128``), so both default to 256. The send window, min(2 x 256, 1,024 /
+4) = 256, then equals the reorder depth, and no flit is ever dropped for
+being too far ahead. The depths are parameters and 128 flits remains legal.
+The figures at 128 are listed in Measured results (Buffer depths of 128).
+
+The R and W receive buffers hold 512 beats each, twice the 256 of the
+round-trip sizing. With 256 beats of R credit the pool ran dry during every
+replay hold and ``replay_storm`` could not reach 97% (DR11 of the Design
+review).
+
+Each buffer is built from several ASAP7 macros behind the RAM wrapper, not
+from one 32 KiB SRAM. The largest macro in the flow's ASAP7 platform that the
+RAM wrapper maps to holds 8 KiB. The macro counts are in the table under
+Synthesis.
+
+Gate-level simulation
+---------------------
+
+``make gls`` runs the netlist that ``make synth`` left in Icarus, starting
+from X. It needs about 11 GB of memory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 50 18
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Gate-level bring-up and reads
+     - pass
+     - Pass. Both instances reach ``LINK_UP`` after about 1,080 cycles, and
+       64 of 64 R beats match 123 cycles after the reads start. 12 min 55 s
+       (278 s to compile, 496 s to simulate), peak 11.1 GB.
+     - ``make synth``, then ``make gls``
+   * - Gate-level control outputs after reset, from X
+     - every control output known
+     - Pass. 36 control outputs of each instance are known in the 8 cycles
+       after reset (the READY and VALID outputs, the AXI response and
+       request control fields, ``apb_pready``, ``apb_pslverr``,
+       ``phy_train_req``, ``phy_tx_valid``, ``phy_tx_sos``).
+     - ``make gls``
+
+Layout
+------
+
+Layout runs one unit at a time through a flat-port wrapper in ``syn/``, from
+the one ``syn/config.mk`` and ``syn/bry_top.sdc``. You name the unit or part
+as ``UNIT`` (``make pnr UNIT=bry_lsm``). A layout closes when every net is
+routed with no router DRC violation and no negative setup or hold slack, slew
+or capacitance violation at WC and BC.
+
+A unit of 30,000 to 50,000 cells needs one to two and a half hours and 11 to
+19 GB on the machine of these runs, so run at most one layout at a time.
+
+Parts
+~~~~~
+
+Units of up to about 40,000 synthesized cells are laid out whole, and
+``bry_lsm``, ``bry_reorder`` and ``bry_axi_mgr`` are among them. Every unit
+that the table below does not name is laid out whole. The units in the table
+are laid out in the parts that it lists, each named as the ``UNIT``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Unit
+     - Cells after synthesis
+     - Parts laid out
+   * - ``bry_protect``
+     - 89,367
+     - ``bry_protect_tx`` (31,766), ``bry_protect_rx`` (57,675)
+   * - ``bry_unpack``
+     - 231,300
+     - ``bry_unpack_parse`` (33,900), ``bry_unpack_place`` (54,539),
+       ``bry_unpack_rbuf`` (35,627), ``bry_unpack_wbuf`` (39,620),
+       ``bry_unpack_axq`` (31,656), ``bry_unpack_bq`` (4,166)
+   * - ``bry_axi_sub``
+     - 55,412
+     - ``bry_axi_sub_wstage`` (13,641), ``bry_axi_sub_wtab`` (13,163),
+       ``bry_axi_sub_rtab`` (21,400), ``bry_axi_sub_axq`` (2,511)
+
+The AW and AR queues of ``bry_unpack`` are the same module with the same
+parameters, so the one layout ``bry_unpack_axq`` stands for both. The credit
+counters of ``bry_unpack`` (1,447 cells with the queue glue) are in no part.
+The AW and AR staging FIFOs of ``bry_axi_sub`` are likewise laid out once as
+``bry_axi_sub_axq``. Its wrapper repeats the staging depth of 4, because that
+value is local to ``bry_axi_sub``. The burst legality checks and the ready
+and local completion logic of ``bry_axi_sub`` (412 cells) are in no part.
+Each part was synthesized alone and taken through pin placement, with every
+pin placed.
+
+``bry_pack`` and ``bry_replay`` (about 64,000 and 69,000 cells) are larger,
+but the table lists no parts for them, so they are laid out whole.
+``bry_protect_rx`` keeps 34,163 of its 57,675 cells in its own logic
+outside ``bry_crc32`` and the Reed-Solomon modules. A split along its module
+boundaries would still leave a part larger than ``bry_unpack_parse``, so it
+is laid out whole as well.
+
+Settings
+~~~~~~~~
+
+Port pins are placed two tracks apart, except on ``bry_lsm`` and
+``bry_unpack_bq``, which closed with one track. A die is sized from the
+utilization (30%) unless that leaves fewer than 1.5 two-track places per pin.
+``bry_axi_mgr`` (4,832 pins, 174 um), ``bry_unpack_parse`` (3,872, 140 um)
+and ``bry_unpack_place`` (6,698, 242 um) get a square die sized from their
+pins instead, 0.036 um of side per pin.
+
+The 62 register-file tiles of ``bry_reorder`` are placed by
+``syn/bry_reorder_macros.tcl`` as columns in facing pairs. Each pair shares a
+12 um routing channel sized from the tiles' 210 pins per edge, on a 254.4 um
+by 178 um die with the port pins on the top and bottom edges.
+
+Placement and global routing repair slew and capacitance with a 10% margin.
+Every unit not yet closed was taken through pin placement with these
+settings (and ``bry_axi_mgr`` and ``bry_reorder`` through global placement),
+with every pin placed at least two tracks from the next. ``bry_unpack_axq``
+is the first unit laid out with them. A one-pass global route after
+placement, run by hand in OpenROAD and not part of ``make pnr``, showed 14
+overflowed routing resources on ``bry_axi_mgr`` (3,678 with the earlier
+floorplan) and 257 on ``bry_reorder`` (39,837).
+
+Layout results
+~~~~~~~~~~~~~~
+
+Every row targets a routed layout at 320 MHz with no DRC violation and no
+negative slack at WC and BC. The later rows also target no slew or
+capacitance violation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 64 20
+
+   * - Unit
+     - Measured
+     - Make target
+   * - ``bry_lsm``
+     - Pass with the present settings: routed (15,027 nets), 0 DRC, setup
+       WNS +1,050.7 ps at WC (TNS 0) and +1,489.5 ps at BC, hold +10.5 ps at
+       WC and +12.6 ps at BC, 13,775 cells, 0 slew and capacitance
+       violations, 1 h 08 min, peak 5.4 GB.
+     - ``make pnr UNIT=bry_lsm``
+   * - ``bry_unpack_bq``
+     - Pass: routed (3,977 nets), 0 DRC, setup WNS +1,761.4 ps at WC (TNS 0)
+       and +1,819.4 ps at BC, hold +61.9 ps at WC and +39.8 ps at BC, 4,393
+       cells, 0 slew and capacitance violations, 16 min, peak 2.7 GB.
+     - ``make pnr UNIT=bry_unpack_bq``
+   * - ``bry_unpack_axq``
+     - Pass with the present settings (pins two tracks apart, 30%
+       utilization, 10% slew and capacitance margin): routed (29,925 nets),
+       0 DRC after 5 detailed-routing iterations (7,337 violations after the
+       first), setup WNS +1,370.7 ps at WC (TNS 0) and +1,779.1 ps at BC,
+       hold +63.9 ps at WC and +39.6 ps at BC (TNS 0), 31,835 cells, 0 slew
+       and capacitance violations at WC and BC, 37 min, peak 11.5 GB.
+     - ``make pnr UNIT=bry_unpack_axq``
+   * - ``bry_unpack_parse``
+     - Pass with the present settings (die sized from its 3,872 port pins,
+       140 um square, pins two tracks apart, 10% slew and capacitance
+       margin): routed (38,240 nets), 0 DRC after 8 detailed-routing
+       iterations (9,021 violations after the first, 974 after the second),
+       setup WNS +1,088.8 ps at WC (TNS 0) and +1,967.6 ps at BC, hold
+       +39.1 ps at WC and +17.2 ps at BC (TNS 0), 38,992 cells, 0 slew and
+       capacitance violations at WC and BC, 1 h 01 min, peak 15.0 GB in the
+       flow's logs (15.8 GB resident by ``time -v``). An earlier run with the
+       same settings was stopped for time in detailed routing.
+     - ``make pnr UNIT=bry_unpack_parse``
+   * - ``bry_axi_mgr``
+     - Pass on the third attempt, the first on a die sized from its 4,832
+       port pins (174 um square, pins two tracks apart, 10% slew and
+       capacitance margin): routed (46,199 nets), 0 DRC after 5
+       detailed-routing iterations (8,815 violations after the first, 911
+       after the second), setup WNS +1,341.0 ps at WC (TNS 0) and +1,736.2 ps
+       at BC, hold +33.5 ps at WC and +14.8 ps at BC (TNS 0), 49,406 cells
+       with 4,187 hold buffers, 16 macros, 0 slew and capacitance violations
+       at WC and BC, 1 h 12 min, peak 17.8 GB in the flow's logs (18.7 GB
+       resident by ``time -v``), beside a two-core CI run. The two earlier
+       attempts, with pins one track apart on a die sized from 30%
+       utilization, did not finish detailed routing (6,800 violations 40%
+       into the second pass at 16.5 GB when stopped for time).
+     - ``make pnr UNIT=bry_axi_mgr``
+   * - ``bry_unpack_rbuf``
+     - Not finished in its first attempt (30% utilization, pins two tracks
+       apart, 10% slew and capacitance margin), stopped for time after 1 h
+       11 min beside a CI run and a regression run. Placement and clock tree
+       passed, and the hold repair inserted 7,161 hold buffers (47,086 cells
+       before, 54,247 after). Routability-driven placement ended with a
+       routing overflow estimate of 660, and global routing was at its 15th
+       of 30 extra iterations to remove overflow when stopped.
+     - ``make pnr UNIT=bry_unpack_rbuf``
+   * - ``bry_protect_tx``
+     - Not closed in two attempts. Second attempt, pins one track apart,
+       30% utilization: routed (36,799 nets), 0 DRC after 8 detailed-routing
+       iterations (8,413 violations after the first), setup WNS +1,905.4 ps
+       at WC (TNS 0) and +2,419.4 ps at BC, hold +10.3 ps at WC and +10.8 ps
+       at BC (TNS 0), 38,194 cells, 0 capacitance violations, but 3 slew
+       violations at WC (CRC pins of the row 1 checker, 330.2 ps against
+       320 ps), 2 h 20 min, peak 16.7 GB (detailed routing, 5 threads, beside
+       the CI and synthesis runs). The flow now repairs slew and capacitance
+       with a 10% margin, which this run did not have. The first attempt was
+       stopped for time 40% into the first detailed-routing pass.
+     - ``make pnr UNIT=bry_protect_tx``
+   * - ``bry_reorder``
+     - Not routed in two attempts. Second attempt, 6 um macro halo, 30%
+       utilization: placement and clock tree passed (59,336 instances after
+       1,727 hold buffers, setup slack +279.2 ps and hold +10.0 ps after the
+       clock tree, TNS 0). Global routing still had overflow, horizontal
+       congestion next to the row banks, after 30 extra iterations (about
+       three hours). The router then dropped the clock net's non-default
+       rule and began a second round of 30, in which the run was stopped for
+       time. First attempt, 2 um halo and 40% utilization: stopped in clock
+       tree synthesis, when detailed placement could not legalize 6,329 hold
+       buffers.
+     - ``make pnr UNIT=bry_reorder``
+
+Open layout work
+~~~~~~~~~~~~~~~~
+
+``bry_lsm``, ``bry_axi_mgr``, ``bry_unpack_bq``, ``bry_unpack_axq`` and
+``bry_unpack_parse`` pass. ``bry_axi_mgr`` closed on its third attempt, the
+first on its pin-sized die. The other units stand as follows:
+
+- ``bry_protect_tx`` did not close in two attempts. Its best run routed with
+  0 DRC and no negative slack at WC and BC, but had 3 slew violations at WC
+  on CRC pins (330.2 ps against 320 ps), and it ran before the 10% slew
+  margin was set.
+- ``bry_reorder`` did not route in two attempts. Its best run passed the
+  clock tree with setup +279.2 ps and hold +10.0 ps, TNS 0, and global
+  routing left horizontal congestion beside the row banks. It now has its
+  tiles placed as columns facing routing channels, taken through global
+  placement only, so its two further attempts are still to run.
+- The first attempt at ``bry_unpack_rbuf`` was stopped for time in global
+  routing with overflow, after 7,161 hold buffers.
+- ``bry_axi_sub``, ``bry_pack``, ``bry_replay``, ``bry_protect_rx`` and two
+  other parts of ``bry_unpack`` (``place``, ``wbuf``) have not been laid
+  out.
+
+The settings leave these open points:
+
+- The port pin counts of the pin-sized dies are typed into
+  ``syn/config.mk``. ``make lint`` elaborates every flat-port wrapper and
+  fails when a listed count or its die side differs from the wrapper. It
+  does not apply the utilization rule to the units that are not listed,
+  because their area is known only after synthesis. ``syn/check_pins.py
+  --synth-stat FILE`` applies it from the synthesis report of a ``make pnr``
+  run. The rule's figures are written again in that script, and the wrappers
+  themselves are not linted.
+- ``bry_unpack_place`` is 10% utilized on its 242 um die, so its cells may
+  gather far from its pins. It has not yet been routed.
+- On the ``bry_reorder`` floorplan the grid step removes the vias to M2 where
+  three VDD straps overlap the start of the channel rows by 0.012 um (708
+  PDN-0195 warnings). It places no via where two VSS straps overlap the ends
+  of tile pins by 0.02 um (352 PDN-0110). OpenROAD's ``check_power_grid
+  -floorplanning`` finds VDD and VSS connected to every tile and every row,
+  and the flow of this unit now stops at the grid step if either net is not
+  connected. In five of the eight channels the rows are fed by one strap of
+  each net, so a cell can be 5.35 um from its VDD strap against 2.7 um in
+  the open rows. IR drop has not been analyzed.
+- On ``bry_axi_sub_rtab`` the top and right edges are 85% and 81% full of
+  pin places, though the die has 2.05 places per pin overall.
+- On ``bry_axi_sub_wstage`` the power grid step removed the M2 to M5 vias of
+  one VSS strap at 115 rows (PDN-0195), and the grid's connectivity there
+  was not checked.

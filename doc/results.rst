@@ -1,0 +1,446 @@
+Measured results
+================
+
+The figures below come from the two-instance testbench, with the channel's
+one-way delay set so that the measured ack loop is 191 cycles against the
+modeled 192. Unless a row says otherwise, the replay and reorder depths are
+the default 256. Each row names the make target that measured it, and you
+repeat a figure by running that target. The synthesis, gate-level and layout
+figures are in Implementation.
+
+Throughput
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 42 20
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Error-free R data, 16-beat reads, one direction, 20,000 cycles
+     - at least 104 B/cycle
+     - 116.36 B/cycle
+     - ``make test TEST=rd_stream SEED=3``
+   * - R plus W data, 50/50 mix, each direction
+     - at least 96 B/cycle
+     - 114.59 B/cycle each way
+     - ``make test TEST=mix_bidir SEED=1``
+   * - ``replay_storm``, share of the error-free figure
+     - at least 97%, 0 lost, duplicated or reordered
+     - 99.8% (116.18 B/cycle), 0, 0, 0
+     - ``make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100``
+   * - ``replay_storm``, further seeds
+     - at least 97%, 0 lost, duplicated or reordered
+     - 99.9% at seed 12, 99.9% at seed 13, 0 lost, duplicated or reordered
+     - ``make test TEST=replay_storm SEED=12 FLIT_ERR=1000 BYTE_ERR=100``,
+       ``SEED=13``
+   * - Peak reorder occupancy under ``replay_storm``
+     - none stated, below the 256-flit reorder buffer
+     - 106 to 189 flits at seeds 14 to 20, from the testbench's STATS line of
+       the receiving instance
+     - ``dv/sweep.sh build/tb dv/tests/sweep.list OUT``
+   * - ``replay_storm`` with 4-beat reads
+     - stated limit, no target
+     - 94.2% (109.63 against 116.36 B/cycle) at seed 11. 85.6% to 92.5% at
+       seeds 12 to 20 in the seed sweep, before the resend-run and retrain
+       changes.
+     - ``make test TEST=replay_storm_4beat SEED=11 FLIT_ERR=1000
+       BYTE_ERR=100``, and ``dv/sweep.sh`` for seeds 12 to 20. The job list of
+       that sweep was not kept in the repository.
+
+The error-free reference is 116.36 B/cycle at every seed, yet the
+``replay_storm`` figure exceeds 100% at 9 of 17 sweep seeds, so the
+20,000-cycle window carries a few points of noise. Seed 21 passes at 97.6%.
+
+Buffer depths of 128
+--------------------
+
+You build a simulator with other depths by adding ``DEPTH=n`` (replay and
+reorder) or ``REORDER_DEPTH=n`` (reorder alone) to ``make test``. The reasons
+for the default of 256 are given in Implementation (Buffer sizes).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 42 20
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - ``replay_storm`` at depths of 128
+     - at least 97%, 0 lost, duplicated or reordered
+     - 112.86 B/cycle at seed 11, 96.99%, just below 97% (a miss, the test
+       prints 97.0%). 98.3% at seed 12, 99.0% at seed 13, 0 lost, duplicated
+       or reordered. 96.2%, 98.2% and 99.0% before the resend-run and retrain
+       changes of ``bry_replay``.
+     - ``make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100
+       DEPTH=128``, seeds 12 and 13
+   * - ``replay_storm`` at a reorder depth of 128, replay depth 256
+     - at least 97%, 0 lost, duplicated or reordered
+     - 89.2% to 100.0% at seeds 14 to 20, below 97% at seeds 14, 15 and 20 (a
+       miss), 0 lost, duplicated or reordered. Before the resend-run and
+       retrain changes of ``bry_replay``, 92.4% to 99.0%, below 97% at five
+       seeds.
+     - ``dv/sweep.sh`` with ``replay_storm`` seeds 14 to 20 on the
+       ``REORDER_DEPTH=128`` simulator. The job list of that sweep was not
+       kept in the repository.
+
+With the send window of 256 against a reorder buffer of 128, the receiver
+drops flits that arrive too far ahead (97 to 364 a run in the earlier sweep)
+and asks for them again. The efficiency then falls below 97% at three of
+seven seeds (89.2% at worst), and at five before the resend-run changes. Both
+depths default to 256, where every seed run reaches the target.
+
+Seed sweeps
+-----------
+
+``dv/sweep.sh build/tb LIST OUT`` runs the top-level tests of a job list two
+at a time and prints one result line per run. You build the simulator first
+with ``make sim``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 42 20
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Seed sweep, default depths
+     - every run passes
+     - Measured before the resend-run and retrain changes of ``bry_replay``,
+       not repeated since. 212 of 212 runs pass with the resend check on:
+       ``rand_traffic`` seeds 3 to 40 at three error rates, ``mix_bidir`` 2 to
+       10, ``replay_storm`` 14 to 30 (97.6% to 101.0%),
+       ``replay_storm_4beat`` 12 to 20, and nine loss and retrain tests at
+       seeds 2 to 8.
+     - ``dv/sweep.sh``. The job list of that sweep was not kept in the
+       repository.
+   * - Seed sweep on the present RTL
+     - every run passes
+     - 85 of 85 runs pass with each test's own checks, on the testbench with
+       the shared register map: ``retrain_during_replay`` (resend-run check
+       on), ``retrain``, ``one_side_retrain``, ``link_fail_partial``,
+       ``full_resend_held``, ``full_resend_overtake``,
+       ``resend_lost_in_run``, ``train_fail``, ``lost_flit`` and
+       ``resend_corrupt`` at seeds 2 to 8, ``replay_storm`` 14 to 20 (98.7%
+       to 101.0%, 0 lost, duplicated or reordered), ``rand_traffic`` 3 to 10
+       with errors.
+     - ``dv/sweep.sh build/tb dv/tests/sweep.list OUT`` after ``make sim``
+
+``lost_flit``, ``resend_corrupt``, ``two_lost``, ``range_nak_wrap`` and
+``loss_ab`` place their losses by construction. A seed moves only the link-up
+time by a few cycles, and seeds 2 to 8 of the sweep gave the same figures.
+``double_loss`` alternates between losses 20 and 60 flits apart.
+
+Loss recovery
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 42 20
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - In-order release delay of one lost flit
+     - at most 192 + 24 = 216 cycles
+     - 210 cycles at the R port (208 on the wire)
+     - ``make test TEST=lost_flit SEED=1``
+   * - Two losses 20 and 60 flits apart
+     - nothing lost, duplicated or reordered
+     - Pass, release held 414 cycles, longest R gap 211 cycles
+     - ``make test TEST=double_loss SEED=1``, ``SEED=2``
+   * - Corrupted resend, recovery
+     - at most 216 + ``NAK_HOLDOFF`` + 2 = 474 cycles
+     - 466 cycles
+     - ``make test TEST=resend_corrupt SEED=1``
+   * - Ack loop
+     - 192 cycles modeled
+     - 191 cycles
+     - ``make test TEST=rd_stream SEED=3``
+   * - Ack loop at the replay unit, smallest usable ``REPLAY_TIMEOUT``
+     - at most 31 + C = 205 cycles, C = 174 in the testbench
+     - 204 cycles (block 30, channel 174). 205 starts no full resend, 200
+       does.
+     - ``make test TEST=replay_timeout_clean SEED=1``,
+       ``TEST=replay_timeout_short``
+   * - Release delay with a range NAK across the sequence wrap, and with
+       losses from A to B
+     - at most 216 cycles
+     - 214 cycles, and 208 to 210 cycles
+     - ``make test TEST=range_nak_wrap SEED=1``, ``TEST=loss_ab``
+   * - Flits dropped ahead of a 128-deep reorder buffer, catch-up
+     - range NAK within 216 cycles of the fill, lost flit within 474 cycles
+     - 191 cycles, 466 cycles. 130 flits resent for 129 NAK'd, no resend
+       repeated without a NAK that came after it.
+     - ``make test TEST=drop_catch_up SEED=1 REORDER_DEPTH=128``
+   * - A resend lost again inside a range resend
+     - recovery within 216 + ``NAK_HOLDOFF`` + 2 = 474 cycles
+     - 364 cycles from the lost resend to the flit's first R beat at the far
+       port
+     - ``make test TEST=resend_lost_in_run SEED=1``
+
+Repeated resends
+~~~~~~~~~~~~~~~~
+
+``check_repeats`` lets a flit go again for a NAK that reached the sender at
+least 191 cycles after the flit's last resend (both channel delays and the
+far turn of 17 cycles). Stale NAKs arrived 189 cycles after the resend, so
+the margin is one header period, and a longer far turn would let a wasted
+resend pass unflagged. The check counts second sends only. A first resend of
+a flit that the far side already holds is not counted.
+
+In ``release_arrive`` (``REPLAY_TIMEOUT`` of 1) B resent flit 0 a second time
+for a SINGLE NAK 0 that A sent before B's full resend reached it, and A
+dropped the duplicate (CNT_NAK_RX 1, CNT_RESEND 3 for a two-flit full
+resend). The interface specification does not say how long a flit sent only
+by a full resend counts as recently resent, and the repeated-resend check on
+the wire counts every repeat as a due full resend at that timeout. It costs
+one flit slot, and no data is wrong.
+
+Regression and coverage
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 42 20
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Regression
+     - every test passes
+     - 69 of 69 runs pass (3 unit testbenches, 65 top-level runs, the
+       register map check)
+     - ``make test``
+   * - RTL line and branch coverage
+     - at least 90% each
+     - 99.8% of lines (1,545 of 1,548), 97.8% of branches (1,390 of 1,421)
+     - ``make test``, then ``make coverage``
+   * - Cover points
+     - every point hit
+     - 110 of 111 hit, 1 excluded with its reason in ``dv/coverage.vlt``
+       (``c_b_full``, unreachable)
+     - ``make coverage``
+   * - Response bound in simulation
+     - within N = 2 x (31 + C) cycles in every top-level test
+     - ``bry_link_resp_sva`` in every direction: longest wait for a response
+       172 cycles against N = 2 x (31 + C) = 410 (``rand_traffic`` seed 5
+       with errors), 624 against 1,436 in ``reset_quiet``, measured when the
+       regression had 55 runs. The checker is bound in all 65 top-level runs
+       of the present list, which pass.
+     - ``make test``
+
+The testbench has these limits:
+
+- ``reg_map`` compares the testbench's register package and the Python
+  model's table with ``sw/bry_regs.h``. The header gives no masks for the
+  counter registers, so their widths are not compared, and the RTL's own
+  offsets are checked only by the ``regs`` test in simulation.
+- In a bound checker, ``$past`` of a combinational net returned stale values
+  with Verilator 5.052, so the checkers keep their own history in flops.
+- The following weaknesses were found by reading and probing the testbench,
+  and have not been mended. The wire checks of resend order, skips and
+  repeats are off in ``replay_storm`` and in ``rand_traffic`` seeds 3 and 5,
+  so a spurious resend that the receiver drops as a duplicate would pass
+  there. A swap of BID between two outstanding writes with the same BRESP
+  cannot be seen at the ports. ``bry_link_order_sva`` does not check at the
+  end of a run that every sent flit was released, and the AXI-level drain
+  check stands in for it. After a link failure, W beats with no strobes are
+  accepted for the rest of the test. ``regs_one`` does not check its inner
+  read of the model's register file.
+
+Mutants
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 42 20
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Mutants
+     - every row killed or waived, at most two waived
+     - 30 rows: the 28 rows of ``dv/mutants/ci.list`` killed, M21 and M25
+       waived
+     - ``make mutants``
+   * - Waived mutants
+     - proved equivalent by eqy or mcy
+     - M21: 93 of 93 partitions proved (k-induction, depth 2 or 6), 344 s.
+       M25: 133 of 133 proved at depth 2, 472 s. The control rows, which
+       change a valid flag's reset value, are found not equivalent with a
+       trace.
+     - ``make formal PROOF=m21_eq``, ``PROOF=m25_eq``,
+       ``PROOF=m21_control``, ``PROOF=m25_control``
+
+The equivalence proofs of M21 and M25 are not part of CI, and the mutant
+runner does not check that a cited proof passes. The registers around each
+changed line are left unmatched, so eqy proves that the mutant refines the
+unit from an undefined start of those registers. That is eqy's own rule, and
+it is slightly weaker than the same power-up state for both.
+
+Proofs
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 44 20
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Handshake proofs of ``bry_axi_sub``, ``bry_axi_mgr``
+     - VALID holds until READY, and B comes only after WLAST
+     - Pass: handshake and ordering properties unbounded (abc pdr, 56 s and
+       30 s), RLAST bounded at depth 13 (215 s) and WLAST at depth 20 (564
+       s), three tasks at a time at load averages of 7.5 to 19
+     - ``make formal PROOF=axi_sub_handshake``, ``make formal
+       PROOF=axi_mgr_handshake``
+   * - ``seq_order`` proof
+     - each sequenced flit is delivered once and in order, at sequence width
+       4 with 4-flit buffers
+     - Pass: unbounded by k-induction (smtbmc bitwuzla, induction length 10)
+       at reorder depths 4 (284 s) and 2 (213 s), bounded at depth 31 (abc
+       bmc3, 1,364 s and 1,166 s wall, 442 s and 382 s of processor time).
+       The covers reach a lost flit's release and the drop path. At load
+       averages of 16 to 19 in the full ``make formal`` run. Alone, ``bmc``
+       took 499 s and ``bmc_drop`` 396 s at load averages of 14 to 20.
+     - ``make formal PROOF=seq_order``
+   * - ``credit_bound`` proof
+     - no credit exceeds its buffer
+     - Pass: credit transport of two ``bry_pack``, ``bry_replay`` and
+       ``bry_reorder`` sides over the lossy channel unbounded by k-induction
+       (111 s), assuming framing. Framing from ``bry_pack`` to ``bry_unpack``
+       bounded at depth 14 (987 s wall, 331 s of processor time). The covers
+       reach an empty pool and a returned credit in every channel (168 s,
+       218 s), at load averages of 16 to 19.
+     - ``make formal PROOF=credit_bound``
+   * - ``resp_bound`` proof
+     - while the channel is clean, a pending response reaches its AXI port
+       within a stated bound, at a stated depth
+     - Pass: one response leaves the near receive buffer at least every 33
+       cycles (34 at ``s_axi``), bounded at depth 44 (608 s). Credit returns
+       within 13 cycles (383 s). Covers reached (184 s), at load averages of
+       12 to 17.
+     - ``make formal PROOF=resp_bound``
+   * - Proofs in CI
+     - every proof of ``formal/ci.list`` passes within its limits
+     - Pass in ``.ci/run`` on six cores (``taskset -c 0-5``) on the present
+       tree in 2,397 s beside the mutants, the regression, a layout run and a
+       second regression, longest task ``resp_bound`` bmc 415 s against
+       1,020 s (1,815 s and 412 s on an earlier tree). Pass in two runs of
+       the step alone in a six-slot job pool, 1,133 s and 922 s at load
+       averages of 11 to 20, longest task ``resp_bound`` bmc 522 s against
+       1,020 s. In ``.ci/run`` held to two cores (``taskset -c 6,7``) with the
+       present limits, pass in 2,828 s beside the mutants and the
+       regression, longest task ``resp_bound`` bmc 305 s against 1,020 s,
+       ``credit_bound`` frame 259 s against 1,020 s. CI runs both handshake
+       proofs, ``credit_bound`` and ``resp_bound`` whole and ``seq_order``
+       with its bounded tasks at depth 24.
+     - ``make formal PROOF=formal/ci.list``
+
+Time limits
+~~~~~~~~~~~
+
+Every proof task has a wall-clock limit of three times its largest measured
+processor time, at least 300 s and at most 1,800 s, in its ``.sby`` file. On
+the shared machine of these runs a task took 1.1 to 3.1 times its processor
+time. In the full ``make formal`` run, ``seq_order`` ``bmc`` and ``bmc_drop`` and
+``credit_bound`` ``frame`` ended 16 s, 34 s and 33 s short of the limits that
+were later set from that run (load averages of 16 to 17, three tasks at a
+time). At a load average near 17 or above they can still time out, and
+``FORMAL_JOBS=1`` gives each task more of the machine. The mutant
+equivalence proofs (``m21_eq``, ``m25_eq``) keep one eqy limit of 1,800 s for
+the whole proof rather than a limit from their measured time.
+
+Harness limits
+~~~~~~~~~~~~~~
+
+``credit_bound`` and ``resp_bound`` pass on narrow harnesses, with limits.
+The unbounded credit proof assumes framing from ``bry_pack`` to
+``bry_unpack``, which is proved to depth 14 only (about three flits). The
+receive buffers of the credit and response harnesses are counters that stand
+in for ``bry_unpack``. The response bound is proved to depth 44, on a clean
+channel, with requests from one side and one ID bit. A planted fault that
+skips B in the credit rotation was not caught by the bound assertion within
+41 steps, and the credit-return assertion caught it. The full-width
+two-instance harness did not finish model preparation and was removed.
+Beyond these limits the bound checkers ``bry_link_credit_sva`` and
+``bry_link_resp_sva`` check every top-level test.
+
+Protocol models
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 42 20
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Murphi models
+     - pass, under 5 minutes each
+     - 4 runs pass: ``link_loss`` 33 s, ``link_reset`` 7 s, ``link_window``
+       125 s, ``pipe`` 82 s (73, 13, 429 and 131 s of processor time, 6
+       threads, load averages of 8.8 to 12.1, taken with the limits raised to
+       1,800 s for the measurement). 57 s, 9 s, 245 s and 110 s at load
+       averages of 13 to 16, and ``link_window`` 122 s on a quieter machine.
+     - ``make model``
+
+``make model`` stops each model at 300 s of wall time, the five minutes
+within which a model must run. Wall time grows with the load.
+``link_window`` took 122 s on a quieter machine and 245 s at load averages of
+13 to 16. In a run at lowered priority (nice 10) at a load average of about
+17, ``link_window`` and ``pipe`` were stopped at 301 s and 300 s, so
+``make model`` can fail on a loaded machine.
+
+CI run time
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 42 20
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - CI run time
+     - aims at half an hour
+     - 2,920 s (49 minutes) held to six cores beside a layout run and a
+       regression run, on the present tree. 4,299 s (72 minutes) held to two
+       cores beside a layout run, before the present unit testbench limits,
+       testbench checks and lint checks. Both on a clean clone with an empty
+       HOME, all seven steps passing.
+     - ``bash .ci/run``
+
+``.ci/run`` aims at half an hour and takes longer. On a clean clone of the
+present tree with an empty HOME, held to six cores (``taskset -c 0-5``)
+beside a layout run and a regression run, it passed in 2,920 s (49 minutes).
+The simulators took 1,807 s, then the regression 873 s, with the mutants
+(2,895 s) and the proofs (2,397 s) beside them. An earlier tree took 2,495 s
+beside a two-core CI run and a layout run.
+
+Held to two cores (``taskset -c 6,7``) beside a layout run on the other six,
+it passed in 4,299 s (72 minutes). The simulators took 1,132 s, then the
+regression 3,140 s, with the mutants (3,142 s) and the proofs (2,828 s)
+beside them. That run was on the tree before the Verible format and pin count
+checks joined ``make lint`` and before the testbench audit's checks.
+
+The two-core run needed two runner changes. No unit testbench has an outer
+wall-clock limit, which had counted the wait of ``reorder_unit`` for pool
+slots. Mutants build with one compile job on a pool of fewer than four
+slots, where a two-job build held one slot while it waited for the other.
+Each unit script now limits its own builds (30 minutes) and runs (15
+minutes) from the time they hold a slot, and reports a stopped one as a
+time-out, never a kill. That change came after the two-core run and is in
+the six-core run.
