@@ -266,6 +266,15 @@ capacitance violation.
        utilization, did not finish detailed routing (6,800 violations 40%
        into the second pass at 16.5 GB when stopped for time).
      - ``make pnr UNIT=bry_axi_mgr``
+   * - ``bry_axi_sub_axq``
+     - Pass with the present settings (30% utilization, pins two tracks
+       apart, 10% slew and capacitance margin): routed (2,510 nets), 0 DRC,
+       setup WNS +1,778.8 ps at WC (TNS 0) and +1,829.2 ps at BC, hold
+       +44.7 ps at WC and +32.3 ps at BC (TNS 0), 2,791 cells, no macro, 0
+       slew and capacitance violations at WC and BC, 15 min in the flow's
+       logs (17 min 32 s wall clock by ``time -v``), peak 2.5 GB (2.7 GB
+       resident), beside a CI run.
+     - ``make pnr UNIT=bry_axi_sub_axq``
    * - ``bry_unpack_rbuf``
      - Not finished in its first attempt (30% utilization, pins two tracks
        apart, 10% slew and capacitance margin), stopped for time after 1 h
