@@ -36,6 +36,9 @@ rtl/bry_rs_parity.sv
 rtl/bry_rs_syndrome.sv
 rtl/bry_rs_locate.sv
 rtl/bry_protect_tx.sv
+rtl/bry_protect_rx_syndrome.sv
+rtl/bry_protect_rx_correct.sv
+rtl/bry_protect_rx_check.sv
 rtl/bry_protect_rx.sv
 rtl/bry_protect.sv
 rtl/bry_replay_scan.sv

@@ -13,7 +13,7 @@ module bry_protect_rx_sva (
 
 endmodule
 
-bind bry_protect_rx bry_protect_rx_sva u_rx_sva (
+bind bry_protect_rx_check bry_protect_rx_sva u_rx_sva (
     .clk         (clk),
     .rst_n       (rst_n),
     .check_valid (check_valid),

@@ -26,6 +26,9 @@ rtl=(
   "$rtl_dir"/bry_rs_syndrome.sv
   "$rtl_dir"/bry_rs_locate.sv
   "$rtl_dir"/bry_protect_tx.sv
+  "$rtl_dir"/bry_protect_rx_syndrome.sv
+  "$rtl_dir"/bry_protect_rx_correct.sv
+  "$rtl_dir"/bry_protect_rx_check.sv
   "$rtl_dir"/bry_protect_rx.sv
   "$rtl_dir"/bry_protect.sv
 )
