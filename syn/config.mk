@@ -73,8 +73,11 @@ export PLACE_DENSITY = 0.55
 # logic. The side of the square die is therefore 2 x 0.048 x 1.5 / 4 =
 # 0.036 um per pin, rounded up to a whole micron, with the core 2 um inside.
 # That is 174 um for bry_axi_mgr (28% utilized), 140 um for bry_unpack_parse
-# (29%) and 242 um for bry_unpack_place (10%).
-BRY_PORT_PINS = bry_axi_mgr:4832 bry_unpack_parse:3872 bry_unpack_place:6698
+# (29%) and 242 um for bry_unpack_place (10%). The syndrome and correct stages
+# of bry_protect_rx would have 1.39 and 0.89 places per pin and get 111 um
+# (26%) and 147 um (10%).
+BRY_PORT_PINS = bry_axi_mgr:4832 bry_unpack_parse:3872 bry_unpack_place:6698 \
+                bry_protect_rx_syndrome:3078 bry_protect_rx_correct:4056
 BRY_PIN_UNITS = $(foreach u,$(BRY_PORT_PINS),$(firstword $(subst :, ,$(u))))
 BRY_PINS = $(patsubst $(BRY_UNIT):%,%,$(filter $(BRY_UNIT):%,$(BRY_PORT_PINS)))
 ifneq ($(BRY_PINS),)
