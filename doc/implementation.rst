@@ -156,7 +156,8 @@ are laid out in the parts that it lists, each named as the ``UNIT``.
      - Parts laid out
    * - ``bry_protect``
      - 89,367
-     - ``bry_protect_tx`` (31,766), ``bry_protect_rx`` (57,675)
+     - ``bry_protect_tx`` (31,766), ``bry_protect_rx_syndrome`` (16,086),
+       ``bry_protect_rx_correct`` (17,133), ``bry_protect_rx_check`` (23,587)
    * - ``bry_unpack``
      - 231,300
      - ``bry_unpack_parse`` (33,900), ``bry_unpack_place`` (54,539),
@@ -179,10 +180,13 @@ pin placed.
 
 ``bry_pack`` and ``bry_replay`` (about 64,000 and 69,000 cells) are larger,
 but the table lists no parts for them, so they are laid out whole.
-``bry_protect_rx`` keeps 34,163 of its 57,675 cells in its own logic
-outside ``bry_crc32`` and the Reed-Solomon modules. A split along its module
-boundaries would still leave a part larger than ``bry_unpack_parse``, so it
-is laid out whole as well.
+``bry_protect_rx`` (56,871 cells) is laid out as its three pipeline
+stages: flit assembly and syndromes (``bry_protect_rx_syndrome``), error
+location and correction (``bry_protect_rx_correct``), and the CRC check with
+the output rows (``bry_protect_rx_check``). Each stage registers its outputs,
+and no logic of ``bry_protect_rx`` lies outside them. Most of the stages'
+own logic is flops (about 8,200) and the multiplexers that hold them,
+because ASAP7 has no enable flop.
 
 Settings
 ~~~~~~~~
@@ -191,8 +195,9 @@ Port pins are placed two tracks apart, except on ``bry_lsm`` and
 ``bry_unpack_bq``, which closed with one track. A die is sized from the
 utilization (30%) unless that leaves fewer than 1.5 two-track places per pin.
 ``bry_axi_mgr`` (4,832 pins, 174 um), ``bry_unpack_parse`` (3,872, 140 um)
-and ``bry_unpack_place`` (6,698, 242 um) get a square die sized from their
-pins instead, 0.036 um of side per pin.
+``bry_unpack_place`` (6,698, 242 um), ``bry_protect_rx_syndrome`` (3,078,
+111 um) and ``bry_protect_rx_correct`` (4,056, 147 um) get a square die
+sized from their pins instead, 0.036 um of side per pin.
 
 The 62 register-file tiles of ``bry_reorder`` are placed by
 ``syn/bry_reorder_macros.tcl`` as columns in facing pairs. Each pair shares a
@@ -327,7 +332,8 @@ first on its pin-sized die. The other units stand as follows:
   placement only, so its two further attempts are still to run.
 - The first attempt at ``bry_unpack_rbuf`` was stopped for time in global
   routing with overflow, after 7,161 hold buffers.
-- ``bry_axi_sub``, ``bry_pack``, ``bry_replay``, ``bry_protect_rx`` and two
+- ``bry_axi_sub``, ``bry_pack``, ``bry_replay``, the three parts of
+  ``bry_protect_rx`` and two
   other parts of ``bry_unpack`` (``place``, ``wbuf``) have not been laid
   out.
 

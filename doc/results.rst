@@ -273,7 +273,7 @@ Mutants
      - ``make mutants``
    * - Waived mutants
      - proved equivalent by eqy or mcy
-     - M21: 93 of 93 partitions proved (k-induction, depth 2 or 6), 344 s.
+     - M21: 121 of 121 partitions proved (k-induction, 115 at depth 2, 6 at depth 6), 282 s, after the split of ``bry_protect_rx`` into its stages.
        M25: 133 of 133 proved at depth 2, 472 s. The control rows, which
        change a valid flag's reset value, are found not equivalent with a
        trace.

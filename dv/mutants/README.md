@@ -17,7 +17,7 @@ was not traced), and the column now names queue_full, which takes the B credit p
 one_side_retrain, because no test built the case that each one breaks. Their column now names a test
 written for each (full_resend_overtake and full_resend_held), which also turns on the channel model's check
 of every resend run. The other columns of a row are never edited, except that the line number follows the
-line when an RTL change moves it. A row is removed only when it no longer builds or its line has gone, and a
+line, and the file name follows the file, when an RTL change moves it. A row is removed only when it no longer builds or its line has gone, and a
 later draw only appends rows.
 
 The rewrite of bry_unpack for whole-flit parsing removed the lines of M11, M19, M22 and M29, so those rows left the
@@ -104,7 +104,7 @@ compared, not only the outputs.
 
 | proof | unit | unmatched registers | partitions | closed at depth 2 | closed at depth 6 | wall time |
 |---|---|---|---|---|---|---|
-| m21_eq | bry_protect_rx | found_valid, found_missing, fixed_valid, fixed_bad, check_valid, check_bad | 93 | 87 | 6 | 344 s |
+| m21_eq | bry_protect_rx | found_valid, found_missing, fixed_valid, fixed_bad, check_valid, check_bad | 121 | 115 | 6 | 282 s |
 | m25_eq | bry_pack | sb_valid, sb_buf | 133 | 133 | 0 | 472 s |
 
 The wall times were measured with two eqy jobs on a shared 8-core machine. The script stops eqy
