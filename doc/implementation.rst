@@ -280,6 +280,17 @@ capacitance violation.
        logs (17 min 32 s wall clock by ``time -v``), peak 2.5 GB (2.7 GB
        resident), beside a CI run.
      - ``make pnr UNIT=bry_axi_sub_axq``
+   * - ``bry_axi_sub_wtab``
+     - Pass with the present settings (30% utilization, pins two tracks
+       apart, 10% slew and capacitance margin): routed (12,762 nets), 0 DRC
+       after 5 detailed-routing iterations (3,271 violations after the
+       first), setup WNS +350.6 ps at WC (TNS 0) and +1,397.6 ps at BC, hold
+       +43.5 ps at WC and +27.9 ps at BC (TNS 0), 13,807 cells, no macro, 0
+       slew and capacitance violations at WC and BC, 1 h 15 min in the
+       flow's logs (1 h 17 min 31 s wall clock), peak 5.7 GB (6.0 GB
+       resident), on a machine loaded to about 19 by a CI run and other
+       builds.
+     - ``make pnr UNIT=bry_axi_sub_wtab``
    * - ``bry_unpack_rbuf``
      - Not finished in its first attempt (30% utilization, pins two tracks
        apart, 10% slew and capacitance margin), stopped for time after 1 h
