@@ -6,9 +6,11 @@
 # mirrored, MY), so a channel takes 2 x 210 = 420 pins. Each pin needs its
 # own vertical track in the channel, on M3 or M5, at 36.5 tracks per um after
 # the 25% that the platform holds back for global routing, so 420 / 36.5 =
-# 11.5 um. The channel is 14.0 um, which also holds the hold buffers of the
-# write data pins, and makes the pair pitch of 30.72 um a whole number of M5
-# tracks. That leaves 10 um of rows between the 2 um row halos.
+# 11.5 um. The channel is 15.92 um, because the write and read addresses and
+# enables of all 17 columns of a bank also run along the channels, and the
+# hold buffers of the write data pins sit in them. It makes the pair pitch of
+# 32.64 um a whole number of M5 tracks and leaves 11.92 um of rows between
+# the 2 um row halos.
 #
 # Channel p takes columns 2p and 2p + 1 of both FIFO banks, in four levels
 # from the bottom: bank0 column 2p, bank1 column 2p, bank0 column 2p + 1,
@@ -19,7 +21,7 @@
 # There are 17 columns, so the top two levels of channel 8 are empty.
 set macro_width 8.36
 set macro_height 33.6
-set channel 14.0
+set channel 15.92
 set pair_pitch [expr {2 * $macro_width + $channel}]
 set array_x 12.0
 # Keep tile origins on the 0.048 um M4 grid so that their pins sit on tracks

@@ -111,19 +111,19 @@ export PLACE_PINS_ARGS += -exclude left:* -exclude right:*
 export POST_PDN_TCL = $(BRY_ROOT)/syn/supply_check.tcl
 endif
 
-# Place the 68 tiles of bry_unpack_rbuf as columns facing 14 um channels
+# Place the 68 tiles of bry_unpack_rbuf as columns facing 16 um channels
 # (arithmetic in the script). On the 283 um die of the automatic placement
 # the two halves of a RAM column, which share 64 write data nets and meet at
 # one read multiplexer, stood 86 um apart on average and 200 um at most, so
 # those nets crossed other tiles, where only M5 to M7 are free. The
 # routability-driven placement ended with an overflow estimate of 660. The
-# array is 9 x 30.72 = 276.48 um wide and 4 x 33.6 = 134.4 um tall, inside
+# array is 9 x 32.64 = 293.76 um wide and 4 x 33.6 = 134.4 um tall, inside
 # a ring of rows 10 um wide at the sides and 20 um above and below, and a
-# 2 um margin. The core is 46% utilized (23,923 um2 of cells and tiles
+# 2 um margin. The core is 44% utilized (23,923 um2 of cells and tiles
 # before hold repair).
 ifeq ($(BRY_UNIT),bry_unpack_rbuf)
-export DIE_AREA = 0 0 300.48 178
-export CORE_AREA = 2 2 298.48 176
+export DIE_AREA = 0 0 317.76 178
+export CORE_AREA = 2 2 315.76 176
 export MACRO_PLACEMENT_TCL = $(BRY_ROOT)/syn/bry_unpack_rbuf_macros.tcl
 # Keep the 3,124 pins off the sides so that each column meets its 192 port
 # bits at the top or bottom edge, in line with its channel
