@@ -298,7 +298,20 @@ capacitance violation.
        passed, and the hold repair inserted 7,161 hold buffers (47,086 cells
        before, 54,247 after). Routability-driven placement ended with a
        routing overflow estimate of 660, and global routing was at its 15th
-       of 30 extra iterations to remove overflow when stopped.
+       of 30 extra iterations to remove overflow when stopped. The second
+       attempt is prepared and not yet run: its 68 tiles are placed as
+       column pairs facing 15.92 um channels on a 317.76 um by 178 um die
+       (``syn/bry_unpack_rbuf_macros.tcl``), because the automatic placement
+       had set the two halves of a RAM column 86 um apart on average, so
+       their shared write data nets crossed other tiles. Taken through the
+       clock tree step alone, routability-driven placement ended with an
+       overflow estimate of 0.26, the hold repair inserted 5,890 buffers,
+       and setup was +1,262.7 ps and hold +10.0 ps (TNS 0). One global
+       routing pass without congestion iterations, run by hand after the
+       clock tree, left 550 overflowed resources (38,311 on the first
+       floorplan before hold repair). The hold buffers come from clock skew
+       between the tile and register trees (157.6 ps for hold), which a
+       floorplan does not change.
      - ``make pnr UNIT=bry_unpack_rbuf``
    * - ``bry_protect_tx``
      - Not closed in two attempts. Second attempt, pins one track apart,
@@ -342,7 +355,11 @@ first on its pin-sized die. The other units stand as follows:
   tiles placed as columns facing routing channels, taken through global
   placement only, so its two further attempts are still to run.
 - The first attempt at ``bry_unpack_rbuf`` was stopped for time in global
-  routing with overflow, after 7,161 hold buffers.
+  routing with overflow, after 7,161 hold buffers. Its second attempt, on a
+  column floorplan like that of ``bry_reorder``, is still to run. On that
+  floorplan the grid step removes the M2 to M5 vias at three straps (472
+  PDN-0195 warnings), and the supply check finds both nets connected to
+  every tile and row.
 - ``bry_axi_sub``, ``bry_pack``, ``bry_replay``, the three parts of
   ``bry_protect_rx`` and two
   other parts of ``bry_unpack`` (``place``, ``wbuf``) have not been laid
