@@ -357,6 +357,8 @@ class Model:
                 out.write("writes_%s %d\n" % (name, sum(
                     1 for entry in side.stim if entry[0] == "W")))
                 out.write("lines_%s %d\n" % (name, image_lines[name]))
+            out.write("registers %d\n" % len(REGISTERS))
+            out.write("unmapped %d\n" % len(UNMAPPED))
         with open(os.path.join(folder, "regs.txt"), "w") as out:
             for offset, name, access, reset, mask in REGISTERS:
                 out.write("REG %x %s %s %x %x\n" % (offset, name, access, reset,

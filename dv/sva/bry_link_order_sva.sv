@@ -39,12 +39,15 @@ module bry_link_order_sva #(
   logic recv_fresh;
   logic recv_waiting_q;
   logic stale_q;
+  logic dropped_q;
   logic checking;
+  logic owed;
 
   assign send_fresh = !send_rst_n || send_clear;
   assign recv_fresh = !recv_rst_n || recv_clear;
   assign in_flight  = sent_count_q - released_count_q;
   assign checking   = recv_rst_n && !recv_clear && !stale_q;
+  assign owed       = checking && !dropped_q && in_flight != '0;
 
   always_ff @(posedge clk) begin
     if (send_fresh) begin
@@ -78,6 +81,16 @@ module bry_link_order_sva #(
     end
   end
 
+  // Mark flits of the sender's session that a clear of the receiver alone dropped, which a link
+  // failure or peer reset allows. Nothing of that session is owed until the sender clears too.
+  always_ff @(posedge clk) begin
+    if (send_fresh) begin
+      dropped_q <= 1'b0;
+    end else if (recv_fresh && sent_count_q != '0) begin
+      dropped_q <= 1'b1;
+    end
+  end
+
   // Each flit is released once, in order, with the payload it was sent with
   a_release_sent :
   assert property (@(posedge clk) disable iff (!checking) release_valid |-> in_flight != '0)
@@ -99,6 +112,17 @@ module bry_link_order_sva #(
 
   c_release :
   cover property (@(posedge clk) disable iff (!checking) release_valid);
+
+  // Every flit sent since both sides last started over is released by the end of the run
+  final begin
+    string state;
+    state = "compared";
+    if (!checking) state = "not compared across a one-sided clear";
+    else if (dropped_q) state = "dropped by a clear of the receiver";
+    $display("%s: %0d flits between send and release at the end of the run, %s", Name, in_flight,
+             state);
+    if (owed) $error("%s: %0d flits sent and never released", Name, in_flight);
+  end
 
 endmodule
 

@@ -46,7 +46,8 @@ module bry_axi_mem_bfm
     output logic [   7:0] rid,
     output logic [1023:0] rdata,
     output logic [   1:0] rresp,
-    output logic          rlast
+    output logic          rlast,
+    input  logic          link_clear
 );
 
   typedef struct {
@@ -68,6 +69,11 @@ module bry_axi_mem_bfm
     logic  last;
   } wbeat_t;
 
+  typedef struct {
+    longint first;
+    longint last;
+  } span_t;
+
   // Settings
   int seed = 1;
   int aw_ready_pct = 100;
@@ -80,7 +86,6 @@ module bry_axi_mem_bfm
   bit interleave = 0;
   bit b_reorder = 0;
   bit aw_wait_w = 0;
-  bit zero_w_ok = 0;
 
   // State
   beat_t lines[logic [40:0]];
@@ -102,11 +107,19 @@ module bry_axi_mem_bfm
   longint aw_count = 0;
   longint ar_count = 0;
   longint w_count = 0;
+  longint w_taken = 0;
   longint aw_beats = 0;
   longint w_count_q = 0;
   longint aw_beats_q = 0;
   int errors = 0;
   bit aw_rand;
+
+  // W beats, by their count since reset, that a clear of this instance's link layer cut off.
+  // They belong to bursts issued before the clear and were not yet presented, so the manager
+  // port must end them with zero strobes.
+  span_t cut_beats[$];
+  longint clears = 0;
+  longint cut_total = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -198,11 +211,40 @@ module bry_axi_mem_bfm
     w_expect_beats.delete();
   endfunction
 
-  // Each W beat carries the strobes of the far s_axi and its data under them. After a link
-  // failure the manager port may end an issued burst with zero-strobe beats.
-  function automatic void check_w_beat(wbeat_t beat);
+  function automatic bit beat_cut(longint index);
+    foreach (cut_beats[i]) begin
+      if (index >= cut_beats[i].first && index <= cut_beats[i].last) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Note the beats that a clear cuts off. A W beat or an AW already presented in the clear cycle
+  // completes unchanged, and the AW counts as issued.
+  function automatic void note_clear();
+    span_t span;
+    span.first = w_count + longint'(wvalid && !wready);
+    span.last  = aw_beats + (awvalid && !awready ? longint'(awlen) + 1 : 0) - 1;
+    clears++;
+    if (span.last < span.first) return;
+    cut_beats.push_back(span);
+    cut_total += span.last - span.first + 1;
+    $display("%0d %s: clear cuts off W beats %0d to %0d of issued bursts", cycle, Name,
+             span.first, span.last);
+  endfunction
+
+  // Each W beat carries the strobes of the far s_axi and its data under them. A beat that a
+  // clear cut off must have no strobes, and its data is not checked.
+  function automatic void check_w_beat(wbeat_t beat, longint index);
     wbeat_t want;
     beat_t mask;
+    if (beat_cut(index)) begin
+      if (w_due.size() != 0) void'(w_due.pop_front());
+      w_checked++;
+      if (beat.strb !== '0) begin
+        fail($sformatf("W beat %0d, cut off by a clear, carries strobes %0h", index, beat.strb));
+      end
+      return;
+    end
     if (!w_expect_loaded) return;
     if (w_due.size() == 0) begin
       fail($sformatf("W beat with strobes %0h and no expected beat", beat.strb));
@@ -210,7 +252,6 @@ module bry_axi_mem_bfm
     end
     want = w_due.pop_front();
     w_checked++;
-    if (zero_w_ok && beat.strb === '0) return;
     for (int lane = 0; lane < LineBytes; lane++) mask[8*lane+:8] = {8{want.strb[lane]}};
     if (beat.strb !== want.strb || (beat.data & mask) !== (want.data & mask)) begin
       fail($sformatf(
@@ -292,6 +333,10 @@ module bry_axi_mem_bfm
   endfunction
 
   function automatic void check_done();
+    if (clears != 0) begin
+      $display("%0d %s: %0d clears cut off %0d W beats, each checked for zero strobes", cycle, Name,
+               clears, cut_total);
+    end
     if (ar_expect.size() != 0) fail($sformatf("%0d expected AR never arrived", ar_expect.size()));
     if (aw_expect.size() != 0) fail($sformatf("%0d expected AW never arrived", aw_expect.size()));
     if (reads.size() != 0 || writes.size() != 0 || b_list.size() != 0 || w_fifo.size() != 0) begin
@@ -323,8 +368,10 @@ module bry_axi_mem_bfm
       w_fifo.delete();
       b_list.delete();
       w_due.delete();
+      cut_beats.delete();
       r_serial = -1;
       w_count  = 0;
+      w_taken  = 0;
       aw_beats = 0;
       w_count_q  <= 0;
       aw_beats_q <= 0;
@@ -385,6 +432,7 @@ module bry_axi_mem_bfm
         w_fifo.push_back('{wdata, wstrb, wlast});
         w_count++;
       end
+      if (link_clear) note_clear();
       aw_rand <= $urandom_range(99) < aw_ready_pct;
       wready <= $urandom_range(99) < w_ready_pct;
       arready <= $urandom_range(99) < ar_ready_pct;
@@ -404,7 +452,8 @@ module bry_axi_mem_bfm
           writes[0].beat
         );
         write_line(address[47:7], beat.data, beat.strb);
-        check_w_beat(beat);
+        check_w_beat(beat, w_taken);
+        w_taken++;
         if (beat.last !== (writes[0].beat == int'(writes[0].req.len))) begin
           fail($sformatf(
                "write ID %0h addr %0h beat %0d of %0d: WLAST %0b",

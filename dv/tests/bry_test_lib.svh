@@ -66,10 +66,35 @@ function automatic string verdict_reason(int errors, int failures, int channel);
   return {tally, ", first one above"};
 endfunction
 
+// Give the flits still on the link time to be released before the end-of-run check of
+// bry_link_order_sva. The limit covers a replay timeout and a NAK holdoff at their reset values.
+localparam int DrainLimit = 8192;
+
+task automatic drain_link();
+  longint start;
+  start = cycle;
+  while ((u_order_ab_sva.owed || u_order_ba_sva.owed) && cycle - start < DrainLimit) begin
+    @(posedge clk);
+  end
+  if (cycle != start) begin
+    $display("%0d: waited %0d cycles for the flits on the link to be released", cycle,
+             cycle - start);
+  end
+  if (u_order_ab_sva.owed) begin
+    fail_test($sformatf("A to B: expected every sent flit released, %0d never were",
+                        u_order_ab_sva.in_flight));
+  end
+  if (u_order_ba_sva.owed) begin
+    fail_test($sformatf("B to A: expected every sent flit released, %0d never were",
+                        u_order_ba_sva.in_flight));
+  end
+endtask
+
 task automatic finish_test();
   int errors;
   int failures;
   int channel;
+  drain_link();
   errors = bfm_errors();
   failures = assertion_failures();
   channel = wire_errors();
@@ -190,14 +215,6 @@ task automatic check_images();
                         model_count("lines_a"), model_count("lines_b")));
   end
 endtask
-
-// A link failure lets the far manager ports end issued write bursts with zero-strobe beats
-always @(posedge clk) begin
-  if (u_a_mgr.accept_slverr || u_b_mgr.accept_slverr) begin
-    u_a_mem.zero_w_ok = 1;
-    u_b_mem.zero_w_ok = 1;
-  end
-end
 
 task automatic start_traffic();
   u_a_mgr.enable = 1;

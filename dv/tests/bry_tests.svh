@@ -37,11 +37,25 @@ task automatic test_rd_stream();
   check_traffic();
 endtask
 
+// Turn on every resend check of both channels
+function automatic void wire_checks_on();
+  u_ab.check_order = 1;
+  u_ba.check_order = 1;
+  u_ab.check_skip = 1;
+  u_ba.check_skip = 1;
+  u_ab.check_timeout = 1;
+  u_ba.check_timeout = 1;
+  u_ab.check_runs = 1;
+  u_ba.check_runs = 1;
+  loss_check_repeats();
+endfunction
+
 // rd_stream traffic under channel errors, against the error-free figure of the same seed
 task automatic test_replay_storm();
   real rate;
   real reference;
   int  lost;
+  wire_checks_on();
   measure_r_rate(rate);
   wait_traffic(200000);
   check_traffic();
@@ -136,6 +150,7 @@ endtask
 // Every burst type and length, backpressure on every channel
 task automatic test_rand_traffic();
   random_backpressure();
+  wire_checks_on();
   u_a_mem.interleave = 1;
   u_b_mem.interleave = 1;
   u_a_mem.b_reorder  = 1;
@@ -259,19 +274,51 @@ task automatic regs_one(string side);
   while ($fscanf(
       fd, "%s", kind
   ) == 1) begin
-    if (kind == "REG") begin
-      void'($fscanf(fd, "%h %s %s %h %h", offset, name, access, reset_value, mask));
+    if (kind == "REG" && $fscanf(
+            fd, "%h %s %s %h %h", offset, name, access, reset_value, mask
+        ) == 5 && (access == "RW" || access == "RO" || access == "RC")) begin
       offsets.push_back(offset);
       names.push_back(name);
       accesses.push_back(access);
       resets.push_back(reset_value);
       masks.push_back(mask);
-    end else begin
-      void'($fscanf(fd, "%h", offset));
+    end else if (kind == "NONE" && $fscanf(fd, "%h", offset) == 1) begin
       unmapped.push_back(offset);
+    end else begin
+      break;
     end
   end
+  if (!$feof(fd)) begin
+    fail_test($sformatf(
+              "%s: unparsed line in regs.txt after %0d registers and %0d unmapped",
+              side,
+              offsets.size(),
+              unmapped.size()
+              ));
+  end
   $fclose(fd);
+
+  // Check that every register and unmapped address of the model was loaded
+  if (offsets.size() != model_count(
+          "registers"
+      ) || unmapped.size() != model_count(
+          "unmapped"
+      )) begin
+    fail_test($sformatf(
+              "%s: loaded %0d registers and %0d unmapped addresses, the model wrote %0d and %0d",
+              side,
+              offsets.size(),
+              unmapped.size(),
+              model_count(
+                  "registers"
+              ),
+              model_count(
+                  "unmapped"
+              )
+              ));
+  end
+  $display("%0d: %s walks %0d registers and %0d unmapped addresses", cycle, side, offsets.size(),
+           unmapped.size());
 
   // Reset values
   foreach (offsets[i]) begin
@@ -403,6 +450,7 @@ endtask
 
 task automatic test_regs();
   reset_both();
+  read_counts();
   fork
     regs_one("a");
     regs_one("b");
