@@ -85,8 +85,12 @@ Testbench
        backpressure, random R interleaving across IDs and a mode that holds
        AWREADY low until WVALID. It checks every AR and AW, and the strobes,
        data under the strobes and WLAST of every W beat, against the
-       model's far-side files. After a link failure it also takes
-       zero-strobe beats that end an issued burst.
+       model's far-side files. When the link layer of its own instance
+       clears, the beats still owed to bursts issued before the clear must
+       carry no strobes, except a beat already presented in the clear
+       cycle. Every other beat is checked against the model, so a
+       zero-strobe beat is taken only where the model or a clear calls
+       for one.
    * - APB
      - ``dv/tb/bry_apb_bfm.sv``
      - ``apb_write``, ``apb_read`` and ``apb_poll``
@@ -157,6 +161,15 @@ test needs it, and checks that watch the resends on the wire.
        margin). An earlier NAK was sent before the resend arrived, so acting
        on it wastes a flit slot.
 
+Two rules of these checks are the testbench's own, because the interface
+specification does not fix them (Resend rules). A running resend must skip
+an entry within 40 cycles of the header that freed it, which ``check_skip``
+and ``check_runs`` allow for the pipelines of both instances. The
+specification does not say how long a flit that only a full resend sent
+stays in the run of recently resent flits, so ``check_repeats`` accepts a
+repeat whenever a full resend was due. Every wire check is on in the loss
+tests, in ``rand_traffic`` and in ``replay_storm``.
+
 The register offsets, fields, STATUS values and reset values are defined
 once for the testbench, in the package ``bry_regs_pkg``
 (``dv/tb/bry_regs_pkg.sv``). The tests and the gate-level bench use its
@@ -165,7 +178,9 @@ names and keep no copies of their own. The names are those of
 ``LINK_UP`` name the masks of those bits, as in the firmware bring-up
 sequence. The ``regs`` test walks the register table of the transaction
 model instead, which gives every register's offset, access type, reset value
-and implemented bits.
+and implemented bits. It fails on a line of that table that it cannot
+parse and when the registers and unmapped addresses it loaded differ from
+the counts that the model wrote.
 
 The regression line ``reg_map`` is of kind check and runs
 ``dv/check_reg_map.py`` without a simulator. It reads the header's
@@ -230,7 +245,12 @@ top. The RTL modules contain no assertions.
    * - ``bry_link_order_sva``
      - Across the two instances, each flit taken by the sending replay unit
        is released once, in order and with its payload by the receiving
-       reorder unit, in both directions
+       reorder unit, in both directions. At the end of the run every flit
+       sent since both sides last cleared must have been released, unless
+       the receiver alone cleared after it was sent (a link failure or
+       peer reset, which drops it) or the sender cleared and the receiver
+       has not yet. The test waits up to 8,192 cycles for the last flits
+       before this check.
    * - ``bry_link_credit_sva``
      - Across the two instances, the credits in use on each channel never
        exceed the far buffer's pool and are never fewer than its occupancy
@@ -319,7 +339,8 @@ two-instance testbench.
      - Random bursts of every type, size and length, backpressure on every
        channel, AWREADY held until WVALID. Seeds 3 and 5 run with
        ``FLIT_ERR`` 200 and ``BYTE_ERR`` 20, and seed 3 also dumps its first
-       3,000 flits for the FEC and CRC reference.
+       3,000 flits for the FEC and CRC reference. Every wire check of the
+       channel model is on.
    * - ``rd_stream``
      - 3
      - Sustained R rate of 16-beat reads, target 104 B per cycle
@@ -331,7 +352,10 @@ two-instance testbench.
      - ``rd_stream`` traffic with ``FLIT_ERR`` 1000 and ``BYTE_ERR`` 100 (1
        spoiled flit in 1,000 and 1 corrected byte error in 100), target 97%
        of ``rd_stream`` at the same seed without errors, with no
-       transaction lost, duplicated or reordered
+       transaction lost, duplicated or reordered. Every wire check of the
+       channel model is on, so a resend that no NAK, replay timeout or
+       retrain called for fails the test even when the receiver drops it
+       as a duplicate.
    * - ``replay_storm_4beat``
      - 11
      - 4-beat reads at the error rates of ``replay_storm``, compared with the
