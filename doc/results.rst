@@ -244,16 +244,20 @@ The testbench has these limits:
   offsets are checked only by the ``regs`` test in simulation.
 - In a bound checker, ``$past`` of a combinational net returned stale values
   with Verilator 5.052, so the checkers keep their own history in flops.
-- The following weaknesses were found by reading and probing the testbench,
-  and have not been mended. The wire checks of resend order, skips and
-  repeats are off in ``replay_storm`` and in ``rand_traffic`` seeds 3 and 5,
-  so a spurious resend that the receiver drops as a duplicate would pass
-  there. A swap of BID between two outstanding writes with the same BRESP
-  cannot be seen at the ports. ``bry_link_order_sva`` does not check at the
-  end of a run that every sent flit was released, and the AXI-level drain
-  check stands in for it. After a link failure, W beats with no strobes are
-  accepted for the rest of the test. ``regs_one`` does not check its inner
-  read of the model's register file.
+- A swap of BID between two outstanding writes with the same BRESP cannot
+  be seen at the ports.
+- Two rules of the channel model's wire checks are the testbench's own,
+  because the interface specification leaves them open: a running resend
+  may still send an entry up to 40 cycles after a header freed it, and a
+  repeat of a flit that only a full resend sent is accepted whenever a full
+  resend was due.
+- The end-of-run release check of ``bry_link_order_sva`` compares counts
+  after the drain. Once the receiver alone has cleared, nothing of the
+  sender's session is compared until the sender clears too.
+- No full resend or wasted repeat came up in the error runs of
+  ``rand_traffic`` and ``replay_storm``, so those paths of the wire checks
+  were exercised only against a planted fault in a scratch copy of the
+  testbench.
 
 Mutants
 -------

@@ -153,7 +153,7 @@ a feature not yet complete. The linked section describes it in full.
 | `credit_bound`, `resp_bound` proofs | Proved on narrow harnesses, framing to depth 14 only and the response bound to depth 44 | [Harness limits](doc/results.rst#harness-limits) |
 | Mutants M21, M25 | Their equivalence proofs are not run in CI, and eqy starts the unmatched registers undefined | [Mutants](doc/results.rst#mutants) |
 | Register map check | Counter widths are not compared, because the header gives no masks for them | [Regression and coverage](doc/results.rst#regression-and-coverage) |
-| Testbench weaknesses | Some wire and end-of-run checks are off or missing, found by reading the testbench and not mended | [Regression and coverage](doc/results.rst#regression-and-coverage) |
+| Testbench weaknesses | A BID swap between writes with equal BRESP is not seen at the ports, and two wire-check rules are the testbench's own where the specification is silent | [Regression and coverage](doc/results.rst#regression-and-coverage) |
 | Verilator `$past` | Stale values of combinational nets, so the checkers keep their own history in flops | [Regression and coverage](doc/results.rst#regression-and-coverage) |
 | Repeated resend check | Stale NAKs fall one header period inside its 191-cycle window, so a longer far turn would let a wasted resend pass | [Repeated resends](doc/results.rst#repeated-resends) |
 | Repeated resend for a stale NAK | One flit slot is wasted in `release_arrive`, because the specification does not say how long a full resend counts as recent | [Repeated resends](doc/results.rst#repeated-resends) |
