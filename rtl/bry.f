@@ -39,6 +39,10 @@ rtl/bry_protect_tx.sv
 rtl/bry_protect_rx.sv
 rtl/bry_protect.sv
 rtl/bry_replay_scan.sv
+rtl/bry_replay_valid.sv
+rtl/bry_replay_entry.sv
+rtl/bry_replay_free.sv
+rtl/bry_replay_send.sv
 rtl/bry_replay.sv
 rtl/bry_reorder.sv
 rtl/bry_unpack_parse.sv

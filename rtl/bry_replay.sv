@@ -29,7 +29,6 @@ module bry_replay #(
 
   localparam int unsigned HdrSeqW = bry_pkg::SeqW;
   localparam int unsigned RowW = bry_pkg::SlotsPerRow * SlotW;
-  localparam int unsigned RowSeqLsb = (bry_pkg::SlotsPerFlit - bry_pkg::SlotsPerRow) * SlotW;
   // Send window
   localparam int unsigned Window = bry_pkg::send_window(ReplayDepth, SeqW);
   localparam int unsigned MapW = $clog2(Window);
@@ -37,7 +36,6 @@ module bry_replay #(
   localparam int unsigned RamAW = EntryW + 1;
   localparam int unsigned HoldW = 12;
   localparam int unsigned TimeoutW = 16;
-  localparam logic [EntryW:0] AllEntries = (EntryW + 1)'(ReplayDepth);
 
   typedef logic [SeqW-1:0] seq_t;
   typedef logic [EntryW-1:0] entry_t;
@@ -72,6 +70,13 @@ module bry_replay #(
   // Sequence map, indexed by sequence modulo the window
   logic [Window-1:0] map_valid;
   logic [Window-1:0][EntryW-1:0] map_entry;
+  logic free_valid;
+  logic nak_seq_valid;
+  entry_t nak_seq_entry;
+  logic recent_next_valid;
+  entry_t recent_next_entry;
+  entry_t first_entry;
+  entry_t second_entry;
 
   // Free list, with entries never used since the clear handed out first
   logic [EntryW:0] fresh;
@@ -81,6 +86,8 @@ module bry_replay #(
   logic [EntryW:0] free_cnt;
 
   // Write-holding register for row 1
+  logic hold_load;
+  logic hold_drain;
   logic hold_valid;
   entry_t hold_entry;
   logic [RowW-1:0] hold_data;
@@ -130,33 +137,22 @@ module bry_replay #(
   assign held_span   = next_seq - base;
   assign open_span   = next_seq - cum;
   assign window_open = {1'b0, held_span} < (SeqW + 1)'(Window);
-  assign free_any    = (fresh != AllEntries) || (free_cnt != '0);
-  assign new_entry   = (fresh != AllEntries) ? fresh[EntryW-1:0] : free_mem[free_rd];
 
   function automatic logic in_window(input seq_t s, input seq_t oldest, input seq_t span);
     return (s - oldest) < span;
   endfunction
 
   // Walk the map one sequence a cycle, cumulative target first, then the SACK run
-  logic walk_cum;
-  logic walk_sack;
-  idx_t free_idx;
-  logic free_en;
+  logic   walk_cum;
+  logic   walk_sack;
+  idx_t   free_idx;
+  logic   free_en;
   entry_t free_entry;
-  logic [Window-1:0] valid_after_free;
 
   assign walk_cum = base != cum;
   assign walk_sack = !walk_cum && sack_on;
   assign free_idx = walk_cum ? base[MapW-1:0] : sack_pos[MapW-1:0];
-  assign free_en = (walk_cum || (walk_sack && in_window(
-      sack_pos, base, held_span
-  ))) && map_valid[free_idx];
-  assign free_entry = map_entry[free_idx];
-
-  always_comb begin
-    valid_after_free = map_valid;
-    if (free_en) valid_after_free[free_idx] = 1'b0;
-  end
+  assign free_en = (walk_cum || (walk_sack && in_window(sack_pos, base, held_span))) && free_valid;
 
   // Check peer headers
   logic hdr_use;
@@ -188,8 +184,7 @@ module bry_replay #(
   assign ack_dist = ack_next - base;
   assign nak_dist = peer_nak_seq - base;
   assign run_len = peer_ack - peer_nak_seq;
-  assign nak_held = map_valid[peer_nak_seq[MapW-1:0]] &&
-      !(free_en && (free_idx == peer_nak_seq[MapW-1:0]));
+  assign nak_held = nak_seq_valid && !(free_en && (free_idx == peer_nak_seq[MapW-1:0]));
 
   always_comb begin
     if (peer_nak) begin
@@ -235,8 +230,7 @@ module bry_replay #(
   assign nak_near_recent = (peer_nak_seq - recent_from) <= recent_span;
   assign nak_in_recent = (peer_nak_seq - recent_from) < recent_span;
   assign ack_in_recent = (peer_ack - recent_from) < recent_span;
-  assign recent_next_held = map_valid[recent_next[MapW-1:0]] &&
-      !(free_en && (free_idx == recent_next[MapW-1:0]));
+  assign recent_next_held = recent_next_valid && !(free_en && (free_idx == recent_next[MapW-1:0]));
   assign nak_covered = (nak_in_recent && (peer_single || ack_in_recent)) ||
       (nak_near_recent && recent_grow);
   assign nak_trim = nak_in_recent && recent_next_held;
@@ -280,17 +274,7 @@ module bry_replay #(
   assign scan_len = full_go ? open_span - 1'b1 : resend_end - resend_start;
   assign scan_ok = full_go || (resend_on && resend_range_ok);
 
-  bry_replay_scan #(
-      .Depth(Window)
-  ) u_scan (
-      .valid       (valid_after_free),
-      .start       (scan_start[MapW-1:0]),
-      .found_first (scan_found1),
-      .first       (scan_first),
-      .found_second(scan_found2),
-      .second      (scan_second)
-  );
-
+  // Register the scan of the valid bits (u_valid below)
   always_ff @(posedge clk) begin
     full_go_q      <= full_go;
     full_retrain_q <= retrain_req;
@@ -340,7 +324,7 @@ module bry_replay #(
     end else if (scan_hit) begin
       cand_found = 1'b1;
       cand_seq   = pick_second ? second_seq : first_seq;
-      cand_entry = pick_second ? map_entry[second_seq[MapW-1:0]] : map_entry[first_seq[MapW-1:0]];
+      cand_entry = pick_second ? second_entry : first_entry;
     end else begin
       cand_found = fire_full && slot_new;
       cand_seq   = slot_seq;
@@ -441,44 +425,70 @@ module bry_replay #(
     end
   end
 
-  // Update the sequence map
-  always_ff @(posedge clk) begin
-    if (!rst_n || link.clear) begin
-      map_valid <= '0;
-    end else begin
-      if (free_en) map_valid[free_idx] <= 1'b0;
-      if (new_go) map_valid[next_seq[MapW-1:0]] <= 1'b1;
-    end
-  end
+  // Keep the valid bit of each sequence and scan the bits for resends
+  bry_replay_valid #(
+      .Window(Window)
+  ) u_valid (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (link.clear),
+      .set         (new_go),
+      .set_index   (next_seq[MapW-1:0]),
+      .free        (free_en),
+      .free_index  (free_idx),
+      .free_valid  (free_valid),
+      .nak_index   (peer_nak_seq[MapW-1:0]),
+      .nak_valid   (nak_seq_valid),
+      .recent_index(recent_next[MapW-1:0]),
+      .recent_valid(recent_next_valid),
+      .scan_start  (scan_start[MapW-1:0]),
+      .found_first (scan_found1),
+      .first       (scan_first),
+      .found_second(scan_found2),
+      .second      (scan_second),
+      .valid       (map_valid)
+  );
 
-  always_ff @(posedge clk) begin
-    if (new_go) map_entry[next_seq[MapW-1:0]] <= new_entry;
-  end
+  // Keep the entry of each sequence
+  bry_replay_entry #(
+      .Window(Window),
+      .EntryW(EntryW)
+  ) u_entry (
+      .clk         (clk),
+      .set         (new_go),
+      .set_index   (next_seq[MapW-1:0]),
+      .set_entry   (new_entry),
+      .free_index  (free_idx),
+      .free_entry  (free_entry),
+      .nak_index   (peer_nak_seq[MapW-1:0]),
+      .nak_entry   (nak_seq_entry),
+      .recent_index(recent_next[MapW-1:0]),
+      .recent_entry(recent_next_entry),
+      .first_index (first_seq[MapW-1:0]),
+      .first_entry (first_entry),
+      .second_index(second_seq[MapW-1:0]),
+      .second_entry(second_entry),
+      .entry       (map_entry)
+  );
 
   // Pop and push the free list
-  logic pop_fresh;
-  logic pop_freed;
-
-  assign pop_fresh = new_go && (fresh != AllEntries);
-  assign pop_freed = new_go && (fresh == AllEntries);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || link.clear) begin
-      fresh <= '0;
-      free_rd <= '0;
-      free_wr <= '0;
-      free_cnt <= '0;
-    end else begin
-      if (pop_fresh) fresh <= fresh + 1'b1;
-      if (pop_freed) free_rd <= free_rd + 1'b1;
-      if (free_en) free_wr <= free_wr + 1'b1;
-      free_cnt <= free_cnt + {{EntryW{1'b0}}, free_en} - {{EntryW{1'b0}}, pop_freed};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (free_en) free_mem[free_wr] <= free_entry;
-  end
+  bry_replay_free #(
+      .Depth(ReplayDepth)
+  ) u_free (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (link.clear),
+      .pop       (new_go),
+      .push      (free_en),
+      .push_entry(free_entry),
+      .any       (free_any),
+      .next_entry(new_entry),
+      .fresh     (fresh),
+      .mem       (free_mem),
+      .rd        (free_rd),
+      .wr        (free_wr),
+      .count     (free_cnt)
+  );
 
   // Track the resend range and the NAK holdoff
   always_ff @(posedge clk) begin
@@ -513,7 +523,7 @@ module bry_replay #(
       if (cand_found) resend_pos <= cand_seq + 1'b1;
       resend_end <= end_seq;
     end
-    nak_entry <= nak_trim ? map_entry[recent_next[MapW-1:0]] : map_entry[peer_nak_seq[MapW-1:0]];
+    nak_entry <= nak_trim ? recent_next_entry : nak_seq_entry;
   end
 
   // Track the run resent recently. Its first flit leaves NAK_HOLDOFF cycles after the NAK and each
@@ -572,41 +582,39 @@ module bry_replay #(
     end
   end
 
-  // Share the SRAM port between resend reads, new rows and the write-holding register
-  logic [RowW-1:0] row1_store;
-  logic hold_load;
-  logic hold_drain;
-
-  assign row1_store = {SlotW'(slot_seq), payload.slots[RowSeqLsb-1:0]};
-  assign hold_load  = phase && take_resend && slot_new;
-  assign hold_drain = phase && !take_resend && !slot_new && hold_valid && !link.clear;
-
-  always_comb begin
-    ram_rd_req  = 1'b0;
-    ram_wr_req  = 1'b0;
-    ram_addr    = '0;
-    ram_wr_data = payload.slots;
-    if (!phase) begin
-      if (row0_resend && !(hold_valid && (hold_entry == slot_entry))) begin
-        ram_rd_req = 1'b1;
-        ram_addr   = {slot_entry, 1'b1};
-      end else if (new_go) begin
-        ram_wr_req = 1'b1;
-        ram_addr   = {new_entry, 1'b0};
-      end
-    end else if (take_resend) begin
-      ram_rd_req = 1'b1;
-      ram_addr   = {cand_entry, 1'b0};
-    end else if (slot_new && !link.clear) begin
-      ram_wr_req  = 1'b1;
-      ram_addr    = {slot_entry, 1'b1};
-      ram_wr_data = row1_store;
-    end else if (hold_drain) begin
-      ram_wr_req  = 1'b1;
-      ram_addr    = {hold_entry, 1'b1};
-      ram_wr_data = hold_data;
-    end
-  end
+  // Share the SRAM port and drive the transmit rows
+  bry_replay_send #(
+      .SeqW (SeqW),
+      .Depth(ReplayDepth),
+      .SlotW(SlotW)
+  ) u_send (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (link.clear),
+      .phase        (phase),
+      .row0_resend  (row0_resend),
+      .new_go       (new_go),
+      .new_entry    (new_entry),
+      .slot_resend  (slot_resend),
+      .slot_new     (slot_new),
+      .slot_entry   (slot_entry),
+      .slot_seq     (slot_seq),
+      .take_resend  (take_resend),
+      .cand_entry   (cand_entry),
+      .bypass       (bypass),
+      .payload_slots(payload.slots),
+      .tx_slots     (tx.slots),
+      .ram_rd_req   (ram_rd_req),
+      .ram_wr_req   (ram_wr_req),
+      .ram_addr     (ram_addr),
+      .ram_wr_data  (ram_wr_data),
+      .ram_rd_data  (ram_rd_data),
+      .hold_load    (hold_load),
+      .hold_drain   (hold_drain),
+      .hold_valid   (hold_valid),
+      .hold_entry   (hold_entry),
+      .hold_data    (hold_data)
+  );
 
   bry_ram_1rw #(
       .Depth(2 * ReplayDepth),
@@ -620,43 +628,17 @@ module bry_replay #(
       .rd_data(ram_rd_data)
   );
 
-  // Hold row 1 of a new flit while a resend read takes the port
-  always_ff @(posedge clk) begin
-    if (!rst_n || link.clear) begin
-      hold_valid <= 1'b0;
-    end else if (hold_load) begin
-      hold_valid <= 1'b1;
-    end else if (hold_drain) begin
-      hold_valid <= 1'b0;
-    end
-  end
+  // Keep the tables and the holding register in view of the bound checkers and proofs, which read
+  // them by name in this module
+  logic checker_view_unused;
 
-  always_ff @(posedge clk) begin
-    if (hold_load) begin
-      hold_entry <= slot_entry;
-      hold_data  <= row1_store;
-    end
-  end
+  assign checker_view_unused = ^{
+    map_valid, map_entry, fresh, free_mem, free_rd, free_wr, free_cnt, hold_load, hold_drain, hold_data
+  };
 
-  // Drive the transmit rows. Position 7 of a resent row 1 is cleared because it holds the sequence
-  // number only inside the SRAM.
-  logic [RowSeqLsb-1:0] resend_row1;
-
-  assign resend_row1 = bypass ? hold_data[RowSeqLsb-1:0] : ram_rd_data[RowSeqLsb-1:0];
-
-  always_comb begin
-    tx.valid = 1'b1;
-    tx.row   = phase;
-    tx.slots = '0;
-    if (!phase) begin
-      if (row0_resend) tx.slots = ram_rd_data;
-      else if (new_go) tx.slots = payload.slots;
-    end else if (slot_resend) begin
-      tx.slots = {SlotW'(0), resend_row1};
-    end else if (slot_new) begin
-      tx.slots = payload.slots;
-    end
-  end
+  // Send one row every cycle
+  assign tx.valid = 1'b1;
+  assign tx.row = phase;
 
   // Build the header
   always_comb begin
