@@ -54,18 +54,36 @@ times it with OpenSTA.
    * - Synthesis of ``bry_replay`` alone at WC and BC, present RTL
      - no negative setup slack, hold checked
      - The synthesis step of the ``bry_replay`` layout flow, timed with
-       ``syn/sta.tcl``: 68,842 cells, setup +343.2 ps at WC (TNS 0, on the
-       resend scan, which did not change), hold -5.7 ps at BC before
-       buffering (TNS -1,343.6 ps), only on input ports into replay RAM write
-       pins, the class left to the hold repair of layout.
+       ``syn/sta.tcl``: 66,478 cells (68,842 before its split into
+       submodules), setup +253.5 ps at WC (TNS 0, on the resend scan,
+       +343.2 ps before the split, because the flow keeps the new module
+       boundaries), hold -3.2 ps at BC before buffering (TNS -1,921.2 ps),
+       only on input ports into replay RAM write pins, the class left to the
+       hold repair of layout.
      - The synthesis step of ``make pnr UNIT=bry_replay``, then
        ``syn/sta.tcl`` run by hand at WC and BC
+   * - Synthesis of the ``bry_replay`` layout parts
+     - at most 40,000 cells each
+     - ``bry_replay_valid`` 14,743 cells, 66 port pins, setup +497.6 ps at
+       WC, hold +36.3 ps at BC. ``bry_replay_entry`` 24,313, 98 pins,
+       +1,469.2 ps, +51.1 ps. ``bry_replay_free`` 11,263, 22 pins,
+       +1,972.8 ps, +21.1 ps. ``bry_replay_send`` 13,201 with 8 macros,
+       2,101 pins, +1,561.2 ps, hold -3.2 ps at BC (TNS -1,208.1 ps, input
+       ports into RAM write pins).
+     - The synthesis step of ``make pnr UNIT=bry_replay_valid`` (and
+       ``_entry``, ``_free``, ``_send``), then ``syn/sta.tcl`` run by hand at
+       WC and BC
 
 The synthesis and gate-level figures were taken on the RTL before its
 send-window function and its Verible reformatting. The design that
 ``syn/elab.ys`` elaborates from the present RTL was written out as RTLIL and
 compared by hand with that of the earlier RTL. The two are identical apart
-from source-position attributes, so those figures stand for the present RTL.
+from source-position attributes. Since then ``bry_protect_rx`` and
+``bry_replay`` have been split into submodules for layout. Each split was
+proved equivalent to the unit before it with eqy, through the unit's
+flat-port wrapper, but ``make synth`` and ``make gls`` have not been run
+again, and the cell counts of a hierarchical synthesis change with the new
+module boundaries.
 
 The netlist is not buffered before placement. It therefore has 390 slew and
 95 capacitance violations, and hold at the fast corner is negative (-30 ps)
@@ -163,6 +181,11 @@ are laid out in the parts that it lists, each named as the ``UNIT``.
      - ``bry_unpack_parse`` (33,900), ``bry_unpack_place`` (54,539),
        ``bry_unpack_rbuf`` (35,627), ``bry_unpack_wbuf`` (39,620),
        ``bry_unpack_axq`` (31,656), ``bry_unpack_bq`` (4,166)
+   * - ``bry_replay``
+     - 66,478
+     - ``bry_replay_entry`` (24,313), ``bry_replay_valid`` (14,743),
+       ``bry_replay_send`` (13,201 with 8 fakeram7_256x256),
+       ``bry_replay_free`` (11,263)
    * - ``bry_axi_sub``
      - 55,412
      - ``bry_axi_sub_wstage`` (13,641), ``bry_axi_sub_wtab`` (13,163),
@@ -178,8 +201,19 @@ and local completion logic of ``bry_axi_sub`` (412 cells) are in no part.
 Each part was synthesized alone and taken through pin placement, with every
 pin placed.
 
-``bry_pack`` and ``bry_replay`` (about 64,000 and 69,000 cells) are larger,
-but the table lists no parts for them, so they are laid out whole.
+``bry_pack`` (about 64,000 cells) is larger, but the table lists no parts
+for it, so it is laid out whole. ``bry_replay`` is laid out at its default
+depth of 256 flits in four parts. ``bry_replay_valid`` holds the valid bit
+of each sequence and the resend scan over them, ``bry_replay_entry`` the
+replay entry of each sequence, ``bry_replay_free`` the free list, and
+``bry_replay_send`` the SRAM port, the write holding register and the
+transmit rows. The replay SRAM stays an instance of ``bry_replay``, because
+the ``seq_order`` proof reads it by that path, so the wrapper of
+``bry_replay_send`` connects its own copy as ``bry_replay`` does, and the
+part is laid out with its 8 macros. The sequencing, ACK and NAK tracking,
+resend choice and timers of ``bry_replay`` (3,252 cells) are in no part. At
+128 flits the unit would still have 54,845 cells, because the send window,
+and so the entry map and the scan, stay at 256.
 ``bry_protect_rx`` (56,871 cells) is laid out as its three pipeline
 stages: flit assembly and syndromes (``bry_protect_rx_syndrome``), error
 location and correction (``bry_protect_rx_correct``), and the CRC check with
