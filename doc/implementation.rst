@@ -201,8 +201,12 @@ and local completion logic of ``bry_axi_sub`` (412 cells) are in no part.
 Each part was synthesized alone and taken through pin placement, with every
 pin placed.
 
-``bry_pack`` (about 64,000 cells) is larger, but the table lists no parts
-for it, so it is laid out whole. ``bry_replay`` is laid out at its default
+``bry_pack`` (64,382 cells) is larger, but the table lists no parts for
+it, so it is laid out whole. A split of ``bry_pack`` into its row decision,
+two bit slices of row assembly and its flit buffers gave parts of 2,304,
+25,783 and 20,272 cells, but the whole unit grew to 74,471 cells (9,068 um2
+against 8,024 um2), because the hierarchical synthesis does not optimize
+across the part boundaries, and the split was not taken into the RTL. ``bry_replay`` is laid out at its default
 depth of 256 flits in four parts. ``bry_replay_valid`` holds the valid bit
 of each sequence and the resend scan over them, ``bry_replay_entry`` the
 replay entry of each sequence, ``bry_replay_free`` the free list, and
@@ -211,7 +215,11 @@ transmit rows. The replay SRAM stays an instance of ``bry_replay``, because
 the ``seq_order`` proof reads it by that path, so the wrapper of
 ``bry_replay_send`` connects its own copy as ``bry_replay`` does, and the
 part is laid out with its 8 macros. The sequencing, ACK and NAK tracking,
-resend choice and timers of ``bry_replay`` (3,252 cells) are in no part. At
+resend choice and timers of ``bry_replay`` (3,252 cells) are in no part.
+Some outputs of the parts (the entry map, the free list state and the
+holding register) are read only by the bound checkers and the proofs, which
+find them by name in ``bry_replay``. Synthesis removes them, and a reduction
+in ``bry_replay`` keeps lint from reporting them as unused. At
 128 flits the unit would still have 54,845 cells, because the send window,
 and so the entry map and the scan, stay at 256.
 ``bry_protect_rx`` (56,871 cells) is laid out as its three pipeline
