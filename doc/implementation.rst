@@ -333,6 +333,16 @@ capacitance violation.
        resident), on a machine loaded to about 19 by a CI run and other
        builds.
      - ``make pnr UNIT=bry_axi_sub_wtab``
+   * - ``bry_axi_sub_wstage``
+     - Pass with the present settings (30% utilization, pins two tracks
+       apart, 10% slew and capacitance margin): routed (19,660 nets), 0 DRC
+       after 5 detailed-routing iterations (5,213 violations after the
+       first), setup WNS +1,338.3 ps at WC (TNS 0) and +1,766.4 ps at BC,
+       hold +51.1 ps at WC and +14.2 ps at BC (TNS 0), 23,386 cells with
+       2,114 hold buffers, 18 macros, 0 slew and capacitance violations at
+       WC and BC, 1 h 02 min in the flow's logs (1 h 03 min 28 s wall
+       clock), peak 11.5 GB (12.0 GB resident).
+     - ``make pnr UNIT=bry_axi_sub_wstage``
    * - ``bry_unpack_rbuf``
      - Not finished in its first attempt (30% utilization, pins two tracks
        apart, 10% slew and capacitance margin), stopped for time after 1 h
