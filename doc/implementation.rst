@@ -412,10 +412,9 @@ first on its pin-sized die. The other units stand as follows:
   floorplan the grid step removes the M2 to M5 vias at three straps (472
   PDN-0195 warnings), and the supply check finds both nets connected to
   every tile and row.
-- ``bry_axi_sub``, ``bry_pack``, ``bry_replay``, the three parts of
-  ``bry_protect_rx`` and two
-  other parts of ``bry_unpack`` (``place``, ``wbuf``) have not been laid
-  out.
+- ``bry_pack``, the four parts of ``bry_replay``, the three parts of
+  ``bry_protect_rx`` and two other parts of ``bry_unpack`` (``place``,
+  ``wbuf``) have not been laid out.
 
 The settings leave these open points:
 
