@@ -215,16 +215,16 @@ Regression and coverage
      - Make target
    * - Regression
      - every test passes
-     - 69 of 69 runs pass (3 unit testbenches, 65 top-level runs, the
-       register map check)
+     - 75 of 75 runs pass (3 unit testbenches, 71 top-level runs, the
+       register map check) in ``.ci/run``
      - ``make test``
    * - RTL line and branch coverage
      - at least 90% each
-     - 99.8% of lines (1,545 of 1,548), 97.8% of branches (1,390 of 1,421)
+     - 99.8% of lines (1,543 of 1,546), 97.8% of branches (1,390 of 1,421)
      - ``make test``, then ``make coverage``
    * - Cover points
      - every point hit
-     - 110 of 111 hit, 1 excluded with its reason in ``dv/coverage.vlt``
+     - 114 of 115 hit, 1 excluded with its reason in ``dv/coverage.vlt``
        (``c_b_full``, unreachable)
      - ``make coverage``
    * - Response bound in simulation
@@ -232,7 +232,7 @@ Regression and coverage
      - ``bry_link_resp_sva`` in every direction: longest wait for a response
        172 cycles against N = 2 x (31 + C) = 410 (``rand_traffic`` seed 5
        with errors), 624 against 1,436 in ``reset_quiet``, measured when the
-       regression had 55 runs. The checker is bound in all 65 top-level runs
+       regression had 55 runs. The checker is bound in all 71 top-level runs
        of the present list, which pass.
      - ``make test``
 
@@ -338,9 +338,9 @@ Proofs
    * - Proofs in CI
      - every proof of ``formal/ci.list`` passes within its limits
      - Pass in ``.ci/run`` on six cores (``taskset -c 0-5``) on the present
-       tree in 2,397 s beside the mutants, the regression, a layout run and a
-       second regression, longest task ``resp_bound`` bmc 415 s against
-       1,020 s (1,815 s and 412 s on an earlier tree). Pass in two runs of
+       tree in 2,914 s beside the mutants, the regression and a layout run,
+       longest task ``resp_bound`` bmc 578 s against 1,020 s (2,397 s and
+       415 s, and 1,815 s and 412 s, on earlier trees). Pass in two runs of
        the step alone in a six-slot job pool, 1,133 s and 922 s at load
        averages of 11 to 20, longest task ``resp_bound`` bmc 522 s against
        1,020 s. In ``.ci/run`` held to two cores (``taskset -c 6,7``) with the
@@ -420,8 +420,9 @@ CI run time
      - Make target
    * - CI run time
      - aims at half an hour
-     - 2,920 s (49 minutes) held to six cores beside a layout run and a
-       regression run, on the present tree. 4,299 s (72 minutes) held to two
+     - 3,437 s (57 minutes) held to six cores beside a layout run, on the
+       present tree. 2,920 s (49 minutes) on an earlier tree beside a layout
+       run and a regression run. 4,299 s (72 minutes) held to two
        cores beside a layout run, before the present unit testbench limits,
        testbench checks and lint checks. Both on a clean clone with an empty
        HOME, all seven steps passing.
@@ -429,10 +430,12 @@ CI run time
 
 ``.ci/run`` aims at half an hour and takes longer. On a clean clone of the
 present tree with an empty HOME, held to six cores (``taskset -c 0-5``)
-beside a layout run and a regression run, it passed in 2,920 s (49 minutes).
-The simulators took 1,807 s, then the regression 873 s, with the mutants
-(2,895 s) and the proofs (2,397 s) beside them. An earlier tree took 2,495 s
-beside a two-core CI run and a layout run.
+beside a layout run, it passed in 3,437 s (57 minutes). The simulators took
+2,160 s, then the regression 1,261 s, with the mutants (3,405 s) and the
+proofs (2,914 s) beside them. The machine was loaded to about 19 while the
+simulators were built. An earlier tree took 2,920 s beside a layout run and
+a regression run, and one before it 2,495 s beside a two-core CI run and a
+layout run.
 
 Held to two cores (``taskset -c 6,7``) beside a layout run on the other six,
 it passed in 4,299 s (72 minutes). The simulators took 1,132 s, then the
