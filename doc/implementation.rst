@@ -343,6 +343,16 @@ capacitance violation.
        WC and BC, 1 h 02 min in the flow's logs (1 h 03 min 28 s wall
        clock), peak 11.5 GB (12.0 GB resident).
      - ``make pnr UNIT=bry_axi_sub_wstage``
+   * - ``bry_axi_sub_rtab``
+     - Pass with the present settings (30% utilization, pins two tracks
+       apart, 10% slew and capacitance margin): routed (22,526 nets), 0 DRC
+       after 6 detailed-routing iterations (7,425 violations after the
+       first), setup WNS +520.8 ps at WC (TNS 0) and +1,413.3 ps at BC, hold
+       +54.7 ps at WC and +27.0 ps at BC (TNS 0), 23,181 cells with 6 hold
+       buffers, no macro, 0 slew and capacitance violations at WC and BC,
+       52 min in the flow's logs (53 min 35 s wall clock), peak 10.0 GB
+       (10.5 GB resident), beside a CI run.
+     - ``make pnr UNIT=bry_axi_sub_rtab``
    * - ``bry_unpack_rbuf``
      - Not finished in its first attempt (30% utilization, pins two tracks
        apart, 10% slew and capacitance margin), stopped for time after 1 h
@@ -393,8 +403,7 @@ capacitance violation.
 Open layout work
 ~~~~~~~~~~~~~~~~
 
-``bry_lsm``, ``bry_axi_mgr``, ``bry_unpack_bq``, ``bry_unpack_axq`` and
-``bry_unpack_parse`` pass. ``bry_axi_mgr`` closed on its third attempt, the
+``bry_lsm``, ``bry_axi_mgr``, ``bry_unpack_bq``, ``bry_unpack_axq``, ``bry_unpack_parse``, ``bry_axi_sub_axq``, ``bry_axi_sub_wtab``, ``bry_axi_sub_wstage`` and ``bry_axi_sub_rtab`` pass. ``bry_axi_mgr`` closed on its third attempt, the
 first on its pin-sized die. The other units stand as follows:
 
 - ``bry_protect_tx`` did not close in two attempts. Its best run routed with

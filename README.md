@@ -126,14 +126,15 @@ figure, with its conditions and the runs behind it, is in
 | Synthesis, slow corner (WC), 3.125 ns | no negative slack | worst setup slack +223.0 ps, TNS 0 | `make synth` |
 | Macros | every array over 4,096 bits in a macro | 8 fakeram7_256x256, 206 fakeregfile_128x64, 34 fakeregfile_64x64 | `make synth` |
 | Gate-level bring-up, reads and control outputs from X | pass, every control output known | pass | `make synth`, then `make gls` |
-| Layout at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC | 5 of the 17 layout units pass | `make pnr UNIT=name` for each unit |
+| Layout at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC | 9 of the 22 layout units pass | `make pnr UNIT=name` for each unit |
 
 ## Release status
 
-This is not version 1.0. A release needs every unit's layout to close at
-320 MHz under `make pnr`, and `bry_lsm`, `bry_axi_mgr`, `bry_unpack_bq`,
-`bry_unpack_axq` and `bry_unpack_parse` close so far. No data corruption or
-hang is known, and every feature is built and tested at the top level.
+This is not version 1.0. A release needs every unit's layout to close at 320
+MHz under `make pnr`, and `bry_lsm`, `bry_axi_mgr`, `bry_unpack_bq`,
+`bry_unpack_axq`, `bry_unpack_parse`, `bry_axi_sub_axq`, `bry_axi_sub_wtab`,
+`bry_axi_sub_wstage` and `bry_axi_sub_rtab` close so far. No data corruption
+or hang is known, and every feature is built and tested at the top level.
 
 ## Known issues
 
@@ -142,7 +143,7 @@ a feature not yet complete. The linked section describes it in full.
 
 | Item | Reason | Section |
 |---|---|---|
-| Layout | 12 of 17 layout units not closed: `bry_protect_tx` has 3 slew violations, `bry_reorder` and `bry_unpack_rbuf` did not finish routing, 9 not yet run | [Open layout work](doc/implementation.rst#open-layout-work) |
+| Layout | 13 of 22 layout units not closed: `bry_protect_tx` has 3 slew violations, `bry_reorder` and `bry_unpack_rbuf` did not finish routing, 10 not yet run | [Open layout work](doc/implementation.rst#open-layout-work) |
 | Layout settings | Pin counts are typed into `syn/config.mk`, and the `bry_reorder` power grid drops some vias and has no IR drop analysis | [Open layout work](doc/implementation.rst#open-layout-work) |
 | Hold and slew after synthesis | The netlist is not buffered before placement, so hold at BC is -30.0 ps and the slew and capacitance violations are left to layout | [Synthesis](doc/implementation.rst#synthesis) |
 | Buffer sizes | 256-flit replay and reorder buffers and 512-beat R and W buffers from 8 KiB macros, against 128 flits and 256 beats in 32 KiB macros, because the smaller sizes missed 97% | [Buffer sizes](doc/implementation.rst#buffer-sizes) |
