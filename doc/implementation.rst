@@ -403,8 +403,11 @@ capacitance violation.
 Open layout work
 ~~~~~~~~~~~~~~~~
 
-``bry_lsm``, ``bry_axi_mgr``, ``bry_unpack_bq``, ``bry_unpack_axq``, ``bry_unpack_parse``, ``bry_axi_sub_axq``, ``bry_axi_sub_wtab``, ``bry_axi_sub_wstage`` and ``bry_axi_sub_rtab`` pass. ``bry_axi_mgr`` closed on its third attempt, the
-first on its pin-sized die. The other units stand as follows:
+``bry_lsm``, ``bry_axi_mgr``, ``bry_unpack_bq``, ``bry_unpack_axq``,
+``bry_unpack_parse``, ``bry_axi_sub_axq``, ``bry_axi_sub_wtab``,
+``bry_axi_sub_wstage`` and ``bry_axi_sub_rtab`` pass. ``bry_axi_mgr`` closed
+on its third attempt, the first on its pin-sized die. The other units stand
+as follows:
 
 - ``bry_protect_tx`` did not close in two attempts. Its best run routed with
   0 DRC and no negative slack at WC and BC, but had 3 slew violations at WC
