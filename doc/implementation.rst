@@ -353,6 +353,16 @@ capacitance violation.
        52 min in the flow's logs (53 min 35 s wall clock), peak 10.0 GB
        (10.5 GB resident), beside a CI run.
      - ``make pnr UNIT=bry_axi_sub_rtab``
+   * - ``bry_protect_rx_syndrome``
+     - Pass on its 111 um pin-sized die (pins two tracks apart, 10% slew and
+       capacitance margin): routed (20,365 nets), 0 DRC after 5
+       detailed-routing iterations (3,602 violations after the first), setup
+       WNS +2,107.1 ps at WC (TNS 0) and +2,421.1 ps at BC, hold +4.1 ps at
+       WC and +10.5 ps at BC (TNS 0), 21,120 cells with 385 hold buffers, no
+       macro, 0 slew and capacitance violations at WC and BC, 29 min in the
+       flow's logs (30 min 32 s wall clock), peak 9.1 GB (9.6 GB resident),
+       for 10 minutes of it beside another layout run.
+     - ``make pnr UNIT=bry_protect_rx_syndrome``
    * - ``bry_unpack_rbuf``
      - Not finished in its first attempt (30% utilization, pins two tracks
        apart, 10% slew and capacitance margin), stopped for time after 1 h
