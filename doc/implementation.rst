@@ -363,6 +363,19 @@ capacitance violation.
        flow's logs (30 min 32 s wall clock), peak 9.1 GB (9.6 GB resident),
        for 10 minutes of it beside another layout run.
      - ``make pnr UNIT=bry_protect_rx_syndrome``
+   * - ``bry_protect_rx_correct``
+     - Pass on its 147 um pin-sized die (pins two tracks apart, 10% slew and
+       capacitance margin): routed (22,425 nets), 0 DRC after 5
+       detailed-routing iterations (6,893 violations after the first), setup
+       WNS +1,466.5 ps at WC (TNS 0) and +1,996.4 ps at BC, hold +41.7 ps at
+       WC and +25.0 ps at BC (TNS 0), 22,883 cells with 114 hold buffers, no
+       macro, 0 slew and capacitance violations at WC and BC, 35 min in the
+       flow's logs, peak 14.6 GB (15.3 GB resident). The run was stopped once
+       early in detailed routing, because beside another layout the two
+       needed more memory than the machine has, and detailed routing was then
+       run again from the saved global route (16 min and 27 min 5 s wall
+       clock).
+     - ``make pnr UNIT=bry_protect_rx_correct``
    * - ``bry_unpack_rbuf``
      - Not finished in its first attempt (30% utilization, pins two tracks
        apart, 10% slew and capacitance margin), stopped for time after 1 h
