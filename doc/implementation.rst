@@ -376,6 +376,16 @@ capacitance violation.
        run again from the saved global route (16 min and 27 min 5 s wall
        clock).
      - ``make pnr UNIT=bry_protect_rx_correct``
+   * - ``bry_replay_free``
+     - Pass with the present settings (30% utilization, pins two tracks
+       apart, 10% slew and capacitance margin): routed (10,623 nets), 0 DRC
+       after 5 detailed-routing iterations (2,698 violations after the
+       first), setup WNS +1,294.5 ps at WC (TNS 0) and +1,896.4 ps at BC,
+       hold +38.2 ps at WC and +25.6 ps at BC (TNS 0), 11,519 cells with no
+       hold buffer, no macro, 0 slew and capacitance violations at WC and
+       BC, 15 min in the flow's logs (16 min 26 s wall clock), peak 5.6 GB
+       (5.9 GB resident).
+     - ``make pnr UNIT=bry_replay_free``
    * - ``bry_unpack_rbuf``
      - Not finished in its first attempt (30% utilization, pins two tracks
        apart, 10% slew and capacitance margin), stopped for time after 1 h
