@@ -386,6 +386,21 @@ capacitance violation.
        BC, 15 min in the flow's logs (16 min 26 s wall clock), peak 5.6 GB
        (5.9 GB resident).
      - ``make pnr UNIT=bry_replay_free``
+   * - ``bry_replay_valid``
+     - First attempt, with the present settings (30% utilization, pins two
+       tracks apart, 10% slew and capacitance margin, no setup margin):
+       routed (13,951 nets), 0 DRC after 7 detailed-routing iterations (8,621
+       violations after the first), but setup WNS -6.3 ps at WC (TNS -14.3
+       ps on three bits of ``second``) and +950.8 ps at BC, hold +94.8 ps at
+       WC and +57.0 ps at BC (TNS 0), 14,724 cells with no hold buffer, no
+       macro, 0 slew and capacitance violations at WC and BC, 24 min in the
+       flow's logs (25 min 43 s wall clock), peak 6.2 GB (6.6 GB resident).
+       The failing path runs from the ``free_index`` port through the valid
+       bit it clears and the resend scan to the ``second`` port, with 625
+       ps of port budget at each end. The flow estimated +4.1 ps on it after
+       global routing, so its repair saw no violation. The second attempt
+       repairs setup with a 50 ps margin.
+     - ``make pnr UNIT=bry_replay_valid``
    * - ``bry_unpack_rbuf``
      - Not finished in its first attempt (30% utilization, pins two tracks
        apart, 10% slew and capacitance margin), stopped for time after 1 h

@@ -64,6 +64,14 @@ export CAP_MARGIN = 10
 
 export PLACE_DENSITY = 0.55
 
+# Repair setup with a margin where a port-to-port path closes after global
+# routing but not after detailed routing. In bry_replay_valid the path from
+# the free index through the resend scan to the scan outputs had +4.1 ps
+# after global routing and -6.3 ps at WC after detailed routing.
+ifneq ($(filter $(BRY_UNIT),bry_replay_valid),)
+export SETUP_SLACK_MARGIN = 50
+endif
+
 # Size the die from the port pins where a 30% utilized die leaves fewer
 # than 1.5 two-track places per pin. Detailed routing of bry_axi_mgr did not
 # converge with its pins one track apart, bry_unpack_place would have 0.88
