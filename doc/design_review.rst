@@ -227,7 +227,10 @@ Second review
        transfer held at a port across a clear left the buffer before the
        clear, so it returns nothing in the new session.
      - ``held_ready_reset``: READY held low on both ports through a reset of
-       the peer, then same-ID traffic in the new session.
+       the peer, then same-ID traffic in the new session. A credit returned
+       for a held transfer fails the bound checker ``bry_link_credit_sva``,
+       because the sender's credits in use then fall below the far buffer's
+       occupancy.
    * - DR18
      - Found by the link model. The peer reaches RUN and sends DATA 0 while
        this instance is in SYNC, then this instance is reset and is back in

@@ -365,7 +365,8 @@ two-instance testbench.
        target.
 
 A test with channel errors (``rand_traffic`` seeds 3 and 5,
-``replay_storm``, ``replay_storm_4beat`` and the loss tests below) reads
+``wire_format`` seed 5, ``replay_storm``, ``replay_storm_4beat`` and the
+loss tests below) reads
 ``CNT_BAD_FLIT`` and ``CNT_CORRECTED`` of each side and compares them with the
 bad and correctable flits that its channel delivered while the receiver was
 aligned. ``ERR_CNT`` must equal the bad flits plus the retrains that the test
@@ -665,6 +666,97 @@ cycles.
        cycles of the header, reaches FAILED, counts one protocol error and one
        link failure, completes its open transactions with SLVERR, and a new
        session runs after the link is trained again.
+
+.. list-table:: Port, register and flit format tests
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Test
+     - Seeds
+     - Checks
+   * - ``axi_attributes``
+     - 1
+     - Random bursts both ways with random ``lock``, ``cache``, ``prot``,
+       ``qos`` and ``region``. The far memories answer each R beat with the
+       low two bits of its data and each B with the low two bits of its ID,
+       so one burst mixes OKAY, EXOKAY, SLVERR and DECERR. Every response is
+       compared with the model, and the test fails unless EXOKAY reached
+       both ``s_axi`` ports and an exclusive request reached an ``m_axi``
+       port.
+   * - ``outstanding_64``
+     - 1
+     - 80 one-beat reads and 80 one-beat writes from each side while both
+       far memories hold R and B. Each ``s_axi`` must take exactly 64 reads
+       and 64 writes, and each far ``m_axi`` must issue all 64 of each, at
+       3,000 and 6,000 cycles. The responses are then released and checked
+       against the model.
+   * - ``incr_4k_edge``
+     - 1
+     - INCR bursts with unaligned starts next to a 4 KB boundary. Seven end
+       inside the page by the rule of Burst legality, which aligns the start
+       to the size first, although the unaligned start plus the burst's
+       bytes passes the boundary. Seven more have one beat more and are
+       illegal. Legal ones are written and read back, illegal ones complete
+       with SLVERR, and ``CNT_ILLEGAL_BURST`` must equal the model's count.
+   * - ``local_after_remote``
+     - 1
+     - For each of 8 IDs a remote read and write are followed by an illegal
+       read and write with the same ID, while the far memories answer after
+       400 to 500 cycles. The local SLVERR must come after the remote
+       response. The test fails unless illegal reads and writes were taken
+       while a burst with their ID was outstanding.
+   * - ``err_cnt_same_cycle``
+     - 1
+     - 1,500 illegal one-beat reads and 1,500 illegal one-beat writes from A
+       back to back, while one flit in 3 towards A is spoiled and
+       ``RETRAIN_THRESH`` is 255. ``ERR_CNT`` must equal the bad flits that
+       the channel delivered plus the model's illegal bursts, so events of
+       one cycle must each count. The log gives the cycles in which an
+       illegal AR and AW were taken together and an estimate of the bad
+       flits that met an illegal burst.
+   * - ``reset_fields``
+     - 1
+     - ``rand_traffic`` stimulus from random initial state. In every cycle
+       with its VALID low, BID, BRESP, RID, RRESP and RLAST of each
+       ``s_axi`` and the AW and AR fields, WSTRB and WLAST of each ``m_axi``
+       must read 0 after reset and hold their last presented value
+       otherwise. A second reset follows the traffic.
+   * - ``retrain_recover``
+     - 1
+     - B's ``RETRAIN_LIMIT`` is 1 and ``RECOVER_FLITS`` 200. Three retrains
+       of B in mid-traffic, each followed by 2,000 cycles of good flits,
+       leave the link up with ``CNT_RETRAIN`` at 3 and no link failure.
+       Two more with no recovery between them fail the link, with
+       ``CNT_RETRAIN`` at 5 and ``CNT_LINK_FAIL`` at 1.
+   * - ``apb_clear``
+     - 1
+     - A clears ``TRAIN_EN`` on a running link and reads its settings back
+       at once. The test fails unless an access met the clear, and every read
+       must return the value written, with no error and no wait state.
+       ``EVER_UP`` must read 0 from the new ``TRAIN_EN`` rise until
+       ``LINK_UP``, and B counts one peer reset.
+   * - ``wire_format``
+     - 1, 5
+     - ``rand_traffic`` stimulus, on a clean channel at seed 1 and with
+       ``FLIT_ERR`` 200 and ``BYTE_ERR`` 20 at seed 5. Every flit on
+       ``phy_tx_data`` of both instances is decoded as the Flit format and
+       Messages sections give it. The header may not carry ``link_state``
+       3 or ``credit_ch`` above 4, ``credit_ch`` must advance by one per
+       flit in RUN, ``nak_mode`` and ``nak_seq`` must be zero without
+       ``nak_valid``, NULL flits must carry zero slots and DATA flits only
+       go in RUN. The slot stream of new DATA flits is parsed, and every
+       AR, AW, W beat, R beat and B response in it is compared with the
+       model, with zero bits, PAD slots, the message ``last`` flags and one
+       header of each tag per row checked. Resent flits are skipped, and
+       every expected item must have been seen by the end.
+   * - ``zero_settings``
+     - 1
+     - B's ``RETRAIN_THRESH`` and ``RECOVER_FLITS`` are 0 and its
+       ``RETRAIN_LIMIT`` 1. Each of three single spoiled flits towards B
+       must start one retrain, and 200 cycles of good flits after each
+       ``LINK_UP`` must recover it, so the link stays up with
+       ``CNT_RETRAIN`` at 3 and the error counters equal to the channel's
+       counts.
 
 Coverage
 --------

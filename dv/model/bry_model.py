@@ -169,7 +169,8 @@ class Side:
     def _request_fields(self, rng):
         if rng is None:
             return (0, 0, 0, 0, 0)
-        return (0, rng.randrange(16), rng.randrange(8), rng.randrange(16),
+        lock = rng.randrange(2) if self.model.lock_random else 0
+        return (lock, rng.randrange(16), rng.randrange(8), rng.randrange(16),
                 rng.randrange(16))
 
     def read(self, ident, addr, length, size, burst, rng=None):
@@ -185,7 +186,7 @@ class Side:
             self.model.claim_read(self.name, lines_of(addresses))
             for address in addresses:
                 data = self.far_memory.read_line(address // LINE_BYTES)
-                beats.append((region_resp(addr), data))
+                beats.append((self.model.read_resp(addr, data), data))
             self.far.append(("AR", ident, addr, length, size, burst) + fields)
             self.far_beats.append(None)
             self.far_reads += 1
@@ -210,7 +211,7 @@ class Side:
             for address, (strb, data) in zip(addresses, beats):
                 self.model.pending_writes.append(
                     (OTHER[self.name], address // LINE_BYTES, data, strb))
-            self.expect.append(("BX", tag, region_resp(addr)))
+            self.expect.append(("BX", tag, self.model.write_resp(addr, ident)))
             self.far.append(("AW", ident, addr, length, size, burst) + fields)
             self.far_beats.append(beats)
             self.far_writes += 1
@@ -258,6 +259,21 @@ class Model:
         self.touched = {"a": set(), "b": set()}
         self.registers = False
         self.session_far = {"a": 0, "b": 0}
+        self.lock_random = False
+        self.forced_resp = False
+
+    # With forced responses the far m_axi answers each R beat with the low two
+    # bits of its data and each B with the low two bits of its ID, so that one
+    # burst mixes OKAY, EXOKAY, SLVERR and DECERR.
+    def read_resp(self, addr, data):
+        if self.forced_resp:
+            return data & 3
+        return region_resp(addr)
+
+    def write_resp(self, addr, ident):
+        if self.forced_resp:
+            return ident & 3
+        return region_resp(addr)
 
     # Requests before a link failure reach the far side only in part, so the
     # memory image covers the new session alone and the far requests of the
@@ -865,6 +881,98 @@ def gen_bring_up_reset(model, rng, reset_side):
     fresh_session(model, rng, "ab", 24, 0x0000_3000_0000, 0x0000_4000_0000)
 
 
+# Audit cases
+
+
+def gen_axi_attributes(model, rng):
+    """Random bursts with random lock and attributes, under forced responses."""
+    model.lock_random = True
+    model.forced_resp = True
+    for _ in range(3):
+        for name in "ab":
+            side = model.sides[name]
+            for _ in range(60):
+                write = rng.random() < 0.5
+                drawn = random_burst(rng, side, model, write)
+                if drawn is None:
+                    continue
+                addr, length, size, burst = drawn
+                ident = rng.randrange(16)
+                if write:
+                    side.write(ident, addr, length, size, burst,
+                               lane_beats(rng, addr, length, size, burst), rng)
+                else:
+                    side.read(ident, addr, length, size, burst, rng)
+        model.barrier()
+
+
+def gen_outstanding(model, rng):
+    """More one-beat reads and writes than may be outstanding, both ways."""
+    for name in "ab":
+        side = model.sides[name]
+        for index in range(80):
+            side.read(index % 16, 0x0000_1000_0000 + index * 2048, 0, 7, INCR)
+            side.write(index % 16, 0x0000_2000_0000 + index * 2048, 0, 7, INCR,
+                       full_beats(rng, 1))
+
+
+# INCR bursts whose start is not aligned to the beat size, near a 4 KB
+# boundary: offset in the page, len, size. The first group ends inside the
+# page by the specification's rule, which takes the start aligned to the size,
+# though the unaligned start plus the burst's bytes passes the boundary. The
+# second group has one beat more and crosses.
+EDGE_LEGAL = [(0xFC1, 0, 7), (0xF41, 1, 7), (0xFF3, 3, 2), (0xFFE, 0, 3),
+              (0xF00, 255, 0), (0xF87, 7, 4), (0xC05, 7, 7)]
+EDGE_ILLEGAL = [(0xFC1, 1, 7), (0xF41, 2, 7), (0xFF3, 4, 2), (0xFFE, 1, 3),
+                (0xF01, 255, 0), (0xF87, 8, 4), (0xC05, 8, 7)]
+
+
+def gen_incr_4k_edge(model, rng):
+    for name in "ab":
+        side = model.sides[name]
+        base = 0x0000_6000_0000 + (0x100000 if name == "b" else 0)
+        for index, (offset, length, size) in enumerate(EDGE_LEGAL):
+            addr = base + index * 0x2000 + offset
+            side.write(index, addr, length, size, INCR,
+                       lane_beats(rng, addr, length, size, INCR))
+        for index, (offset, length, size) in enumerate(EDGE_ILLEGAL):
+            addr = base + index * 0x2000 + 0x1000 + offset
+            side.read(index, addr, length, size, INCR)
+            side.write(index, addr, length, size, INCR,
+                       lane_beats(rng, addr, length, size, INCR))
+    model.barrier()
+    for name in "ab":
+        side = model.sides[name]
+        base = 0x0000_6000_0000 + (0x100000 if name == "b" else 0)
+        for index, (offset, length, size) in enumerate(EDGE_LEGAL):
+            side.read(index, base + index * 0x2000 + offset, length, size,
+                      INCR)
+
+
+def gen_local_after_remote(model, rng):
+    """Each ID has a remote read and write outstanding when an illegal burst
+    with the same ID arrives, so the local SLVERR must wait behind it."""
+    for name in "ab":
+        side = model.sides[name]
+        base = 0x0000_5000_0000
+        for ident in range(8):
+            addr = base + ident * 0x4000
+            side.read(ident, addr, 15, 7, INCR)
+            side.read(ident, addr + 0x1000, 2, 7, WRAP)
+            side.write(ident, addr + 0x2000, 3, 7, INCR, full_beats(rng, 4))
+            side.write(ident, addr + 0x3000, 3, 7, RESERVED, full_beats(rng, 4))
+
+
+def gen_err_cnt_same_cycle(model, rng):
+    """One-beat illegal reads and writes from A, back to back."""
+    side = model.sides["a"]
+    page = 0x0000_7000_0000
+    for index in range(1500):
+        side.read(index % 256, page + index * 128, 0, 7, RESERVED)
+        side.write(index % 256, page + index * 128, 0, 7, RESERVED,
+                   full_beats(rng, 1))
+
+
 GENERATORS = {
     "rd_stream": gen_rd_stream,
     "replay_storm": gen_rd_stream,
@@ -927,6 +1035,18 @@ GENERATORS.update({
     "reset_quiet": gen_reset_quiet,
 })
 GENERATORS.update(reset_generators())
+GENERATORS.update({
+    "axi_attributes": gen_axi_attributes,
+    "outstanding_64": gen_outstanding,
+    "incr_4k_edge": gen_incr_4k_edge,
+    "local_after_remote": gen_local_after_remote,
+    "err_cnt_same_cycle": gen_err_cnt_same_cycle,
+    "reset_fields": gen_rand_traffic,
+    "retrain_recover": gen_one_side_retrain,
+    "apb_clear": gen_none,
+    "wire_format": gen_rand_traffic,
+    "zero_settings": gen_none,
+})
 
 
 def check_flits(path):
