@@ -32,7 +32,8 @@ frame_cover: read_slang -D SYNTHESIS --top bry_frame_fv \
   bry_pkg.sv bry_ax_if.sv bry_b_if.sv bry_r_if.sv bry_w_if.sv bry_wstage_if.sv bry_rstage_if.sv \
   bry_link_if.sv bry_event_if.sv bry_payload_if.sv bry_flit_if.sv bry_peer_if.sv bry_rxstate_if.sv \
   bry_release_if.sv bry_credit_if.sv bry_ram_1r1w.sv bry_ram_1rw.sv bry_fifo.sv bry_fifo_2w.sv \
-  bry_pack.sv bry_replay_scan.sv bry_replay_valid.sv bry_replay_entry.sv bry_replay_free.sv \
+  bry_pack_pkg.sv bry_pack_select.sv bry_pack_slice.sv bry_pack.sv \
+  bry_replay_scan.sv bry_replay_valid.sv bry_replay_entry.sv bry_replay_free.sv \
   bry_replay_send.sv bry_replay.sv bry_reorder.sv \
   bry_unpack_parse.sv bry_unpack_place.sv bry_unpack.sv \
   bry_fv_channel.sv bry_fv_count.sv bry_fv_mark.sv bry_fv_rxbuf.sv bry_link_fv_core.sv bry_credit_fv.sv bry_frame_fv.sv
@@ -73,6 +74,9 @@ frame_cover: chformal -assert -remove
 ../rtl/prim/bry_ram_1rw.sv
 ../rtl/prim/bry_fifo.sv
 ../rtl/prim/bry_fifo_2w.sv
+../rtl/bry_pack_pkg.sv
+../rtl/bry_pack_select.sv
+../rtl/bry_pack_slice.sv
 ../rtl/bry_pack.sv
 ../rtl/bry_replay_scan.sv
 ../rtl/bry_replay_valid.sv

@@ -30,6 +30,9 @@ rtl/bry_axi_sub.sv
 rtl/bry_axi_mgr_hold.sv
 rtl/bry_axi_mgr_rstage.sv
 rtl/bry_axi_mgr.sv
+rtl/bry_pack_pkg.sv
+rtl/bry_pack_select.sv
+rtl/bry_pack_slice.sv
 rtl/bry_pack.sv
 rtl/bry_crc32.sv
 rtl/bry_rs_parity.sv

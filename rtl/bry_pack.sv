@@ -18,434 +18,122 @@ module bry_pack #(
 );
 
   import bry_pkg::*;
+  import bry_pack_pkg::*;
 
-  localparam int unsigned PosW = 4;
-  localparam int unsigned BodyW = 6;
-  localparam int unsigned SrcW = TagW;
-  localparam int unsigned SlotIdxW = $clog2(BeatSlots);
-  localparam int unsigned BeatIdxW = $clog2(MaxMsgBeats);
-  localparam int unsigned CountW = BeatIdxW + 1;
-  localparam int unsigned PoolW = CreditW + 1;
-  localparam int unsigned PendW = 10;
-  localparam int unsigned RunW = 4;
-  localparam int unsigned Row1Slots = SlotsPerFlit - SlotsPerRow;
-  localparam int unsigned Row1W = Row1Slots * SlotW;
-  localparam int unsigned Decisions = 4;
-
-  // Slot sources: a header slot uses its message tag
-  localparam logic [SrcW-1:0] SrcPad = MsgPad;
-  localparam logic [SrcW-1:0] SrcStrb = 3'd6;
-  localparam logic [SrcW-1:0] SrcData = 3'd7;
-
-  // Receive pools, indexed by credit_ch_e
-  localparam logic [Channels-1:0][PoolW-1:0] Pool = {
-    PoolW'(QueueDepth), PoolW'(QueueDepth), PoolW'(QueueDepth), PoolW'(WBufBeats), PoolW'(RBufBeats)
-  };
-
-  // Request turns, taken round robin
-  localparam int unsigned Requests = 3;
-  localparam logic [1:0] ReqAw = 2'd0;
-  localparam logic [1:0] ReqAr = 2'd1;
-  localparam logic [1:0] ReqW = 2'd2;
-
-  function automatic logic [1:0] rotate(input logic [1:0] start, input logic [1:0] step);
-    logic [2:0] sum;
-    sum = {1'b0, start} + {1'b0, step};
-    return (sum >= 3'(Requests)) ? 2'(sum - 3'(Requests)) : sum[1:0];
-  endfunction
-
-  typedef struct packed {
-    logic [SrcW-1:0]     src;
-    logic                fresh;
-    logic [SlotIdxW-1:0] slot;
-  } slot_sel_t;
+  localparam int unsigned CountW = $clog2(MaxMsgBeats) + 1;
 
   // Credit state
   logic [Channels-1:0][CreditW-1:0] consumed;
   logic [Channels-1:0][CreditW-1:0] returned;
   logic [Channels-1:0][CreditW-1:0] in_use;
 
-  // Row issue state
-  logic flit_phase;
-  logic wr_buf;
-  logic [1:0] buf_busy;
-  logic [PendW-1:0] aw_pending;
-  logic [RunW-1:0] resp_run;
-  logic [1:0] req_turn;
-
-  // Message in progress
-  logic msg_active;
-  logic msg_is_w;
-  logic [BeatIdxW-1:0] msg_last_beat;
-  logic [MaxMsgBeats-1:0] msg_full;
-  logic [MaxMsgBeats-1:0][BodyW-1:0] msg_start;
-  logic [BodyW-1:0] msg_len;
-  logic [BodyW-1:0] msg_pos;
-
-  // Staging heads of the last cycle and the beat held for later rows
-  logic [DataW-1:0] r_head;
-  logic [DataW-1:0] w_head;
-  logic [StrbW-1:0] w_head_strb;
-  logic pop_r_late;
-  logic pop_w_late;
-  logic [DataW-1:0] beat_data;
-
-  // Second stage
-  logic sb_valid;
-  logic sb_row;
-  logic sb_buf;
-  slot_sel_t [SlotsPerRow-1:0] sb_sel;
-  axi_ax_t aw_hdr;
-  axi_ax_t ar_hdr;
-  axi_b_t b_hdr;
-  r_msg_hdr_t r_hdr;
-  w_msg_hdr_t w_hdr;
-
-  // Flit buffers and output
-  logic [RowW-1:0] flit_row0[2];
-  logic [Row1W-1:0] flit_row1[2];
-  logic [1:0] row0_ready;
-  logic rd_buf;
-  logic out_row1;
-
-  // Staged runs
-  logic [MaxMsgBeats-1:0] r_run;
-  logic [MaxMsgBeats-1:0] w_run;
-  logic [CountW-1:0] r_beats;
-  logic [CountW-1:0] w_beats;
-  logic [MaxMsgBeats-1:0][BodyW-1:0] w_start;
-  logic [BodyW-1:0] w_len;
-  r_msg_hdr_t r_hdr_new;
-  w_msg_hdr_t w_hdr_new;
-
-  // Eligibility
-  logic [RunW-1:0] weight;
-  logic new_ok;
-  logic b_ok;
-  logic aw_ok;
-  logic ar_ok;
-  logic r_ok;
-  logic w_ok;
-  logic any_ok;
-
   // Row decision
-  logic [PosW-1:0] row_wid;
-  logic [BodyW-1:0] cont_left;
-  logic cont_ends;
-  logic [PosW-1:0] cont_cnt;
-  logic [SlotsPerRow-1:0][SrcW-1:0] hdr_src;
+  logic issue;
   logic take_b;
   logic take_aw;
   logic take_ar;
   logic take_r;
   logic take_w;
-  logic [PosW-1:0] long_pos;
-  logic [RunW-1:0] run_after;
-  logic [1:0] turn_after;
-  logic long_valid;
-  logic long_body_here;
-  logic cont_pop;
-  slot_sel_t [SlotsPerRow-1:0] sel;
-  logic issue_row0;
-  logic issue;
-  logic pop_r;
-  logic pop_w;
+  logic [CountW-1:0] r_beats;
+  logic [CountW-1:0] w_beats;
+
+  // Second stage and flit output
+  logic sb_valid;
+  logic sb_row;
+  logic sb_buf;
+  slot_sel_t [SlotsPerRow-1:0] sb_sel;
+  logic [SlotsPerRow-1:0][HdrSlotW-1:0] hdr_slots;
+  logic pop_r_late;
+  logic pop_w_late;
+  logic rd_buf;
+  logic out_row1;
+
+  // Choose the messages of each row
+  bry_pack_select #(
+      .RBufBeats (RBufBeats),
+      .WBufBeats (WBufBeats),
+      .QueueDepth(QueueDepth)
+  ) u_select (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .aw           (aw),
+      .ar           (ar),
+      .w            (w),
+      .r            (r),
+      .b            (b),
+      .link         (link),
+      .in_use       (in_use),
+      .issue        (issue),
+      .take_b       (take_b),
+      .take_aw      (take_aw),
+      .take_ar      (take_ar),
+      .take_r       (take_r),
+      .take_w       (take_w),
+      .r_beats      (r_beats),
+      .w_beats      (w_beats),
+      .sb_valid     (sb_valid),
+      .sb_row       (sb_row),
+      .sb_buf       (sb_buf),
+      .sb_sel       (sb_sel),
+      .hdr_slots    (hdr_slots),
+      .pop_r_late   (pop_r_late),
+      .pop_w_late   (pop_w_late),
+      .rd_buf       (rd_buf),
+      .out_row1     (out_row1),
+      .payload_ready(payload.ready),
+      .payload_valid(payload.valid),
+      .payload_row  (payload.row)
+  );
+
+  // Assemble and buffer each bit slice of the slots on its own
+  logic [SlotsPerRow-1:0][SliceW-1:0] slice_slots[Slices];
+
+  for (genvar slice = 0; slice < Slices; slice++) begin : g_slice
+    localparam int unsigned Lsb = slice * SliceW;
+    localparam int unsigned SliceHdrW = slice_hdr_w(Lsb);
+
+    logic [SlotsPerRow-1:0][SliceHdrW-1:0] slice_hdr;
+    logic [BeatSlots-1:0][SliceW-1:0] r_data;
+    logic [BeatSlots-1:0][SliceW-1:0] w_data;
+
+    for (genvar p = 0; p < SlotsPerRow; p++) begin : g_pos
+      assign slice_hdr[p] = hdr_slots[p][Lsb+:SliceHdrW];
+    end
+
+    for (genvar s = 0; s < BeatSlots; s++) begin : g_beat
+      assign r_data[s] = r.data[s*SlotW+Lsb+:SliceW];
+      assign w_data[s] = w.data[s*SlotW+Lsb+:SliceW];
+    end
+
+    bry_pack_slice #(
+        .Lsb(Lsb)
+    ) u_slice (
+        .clk       (clk),
+        .sb_valid  (sb_valid),
+        .sb_row    (sb_row),
+        .sb_buf    (sb_buf),
+        .sb_sel    (sb_sel),
+        .hdr_slots (slice_hdr),
+        .pop_r_late(pop_r_late),
+        .pop_w_late(pop_w_late),
+        .rd_buf    (rd_buf),
+        .out_row1  (out_row1),
+        .r_data    (r_data),
+        .w_data    (w_data),
+        .w_strb    (w.strb[Lsb+:SliceW]),
+        .slots     (slice_slots[slice])
+    );
+
+    for (genvar p = 0; p < SlotsPerRow; p++) begin : g_out
+      assign payload.slots[p*SlotW+Lsb+:SliceW] = slice_slots[slice][p];
+    end
+  end
 
   // Available credit
   always_comb begin
     for (int ch = 0; ch < Channels; ch++) begin
       in_use[ch] = consumed[ch] - returned[ch];
     end
-  end
-
-  function automatic logic has_credit(input logic [CreditW-1:0] used, input logic [PoolW-1:0] size,
-                                      input logic [CountW-1:0] need);
-    return ({1'b0, used} + PoolW'(need)) <= size;
-  endfunction
-
-  // Find the head runs of R and W staging
-  always_comb begin
-    logic r_ok_so_far;
-    logic w_ok_so_far;
-
-    for (int i = 0; i < MaxMsgBeats; i++) begin
-      r_ok_so_far = 1'b1;
-      w_ok_so_far = 1'b1;
-      for (int j = 0; j <= i; j++) begin
-        r_ok_so_far = r_ok_so_far && r.valid[j] && (r.side[j].id == r.side[0].id);
-        w_ok_so_far = w_ok_so_far && w.valid[j];
-        if (j < i) begin
-          r_ok_so_far = r_ok_so_far && !r.side[j].last;
-          w_ok_so_far = w_ok_so_far && !w.last[j];
-        end
-      end
-      r_run[i] = r_ok_so_far;
-      w_run[i] = w_ok_so_far;
-    end
-    r_beats = CountW'(1);
-    w_beats = CountW'(1);
-    for (int i = 1; i < MaxMsgBeats; i++) begin
-      if (r_run[i]) r_beats = CountW'(i + 1);
-      if (w_run[i]) w_beats = CountW'(i + 1);
-    end
-  end
-
-  // Build new R and W headers and W beat offsets
-  always_comb begin
-    logic [BodyW-1:0] offset;
-
-    r_hdr_new = '0;
-    r_hdr_new.tag = MsgR;
-    r_hdr_new.id = r.side[0].id;
-    r_hdr_new.beats = BeatIdxW'(r_beats - 1'b1);
-    r_hdr_new.last = r.side[BeatIdxW'(r_beats-1'b1)].last;
-    for (int j = 0; j < MaxMsgBeats; j++) begin
-      r_hdr_new.resp[j] = r_run[j] ? r.side[j].resp : 2'b00;
-    end
-
-    w_hdr_new = '0;
-    w_hdr_new.tag = MsgW;
-    w_hdr_new.beats = BeatIdxW'(w_beats - 1'b1);
-    w_hdr_new.last = w.last[BeatIdxW'(w_beats-1'b1)];
-    w_hdr_new.full = w_run & w.full;
-
-    offset = '0;
-    w_len = '0;
-    for (int j = 0; j < MaxMsgBeats; j++) begin
-      w_start[j] = offset;
-      offset = offset + (w.full[j] ? BodyW'(BeatSlots) : BodyW'(BeatSlots + 1));
-      if (w_run[j]) w_len = offset;
-    end
-  end
-
-  // Check staging, credit and write order
-  assign weight = (link.resp_weight == '0) ? RunW'(1) : link.resp_weight;
-  assign new_ok = (link.state == LinkRun) && !link.clear;
-  assign b_ok = new_ok && b.valid && has_credit(in_use[ChB], Pool[ChB], CountW'(1));
-  assign aw_ok = new_ok && aw.valid && has_credit(in_use[ChAw], Pool[ChAw], CountW'(1));
-  assign ar_ok = new_ok && ar.valid && has_credit(in_use[ChAr], Pool[ChAr], CountW'(1));
-  assign r_ok = new_ok && r_run[0] && has_credit(in_use[ChR], Pool[ChR], r_beats);
-  assign w_ok = new_ok && w_run[0] && has_credit(in_use[ChW], Pool[ChW], w_beats);
-  assign any_ok = b_ok || aw_ok || ar_ok || r_ok || (w_ok && (aw_pending != '0 || aw_ok));
-
-  // Place the rest of the message in progress
-  assign row_wid = flit_phase ? PosW'(Row1Slots) : PosW'(SlotsPerRow);
-  assign cont_left = msg_active ? (msg_len - msg_pos) : '0;
-  assign cont_ends = !msg_active || (cont_left <= BodyW'(row_wid));
-  assign cont_cnt = cont_ends ? PosW'(cont_left) : row_wid;
-
-  // Choose new messages, responses first. An R or W message is longer than a row, so at most
-  // one starts in a row and it ends the row.
-  always_comb begin
-    logic [PosW-1:0] pos;
-    logic done;
-    logic pick_b;
-    logic pick_r;
-    logic pick_aw;
-    logic pick_ar;
-    logic pick_w;
-    logic resp_any;
-    logic req_any;
-    logic [1:0] choice;
-    logic [Requests-1:0] req_vec;
-
-    choice = ReqAw;
-    req_vec = '0;
-    pos = cont_cnt;
-    done = !cont_ends;
-    run_after = resp_run;
-    turn_after = req_turn;
-    hdr_src = '0;
-    take_b = 1'b0;
-    take_aw = 1'b0;
-    take_ar = 1'b0;
-    take_r = 1'b0;
-    take_w = 1'b0;
-    long_pos = '0;
-    for (int step = 0; step < Decisions; step++) begin
-      pick_b   = b_ok && !take_b;
-      pick_r   = r_ok && !take_r;
-      pick_aw  = aw_ok && !take_aw;
-      pick_ar  = ar_ok && !take_ar;
-      pick_w   = w_ok && !take_w && ((aw_pending != '0) || take_aw);
-      resp_any = pick_b || pick_r;
-      req_any  = pick_aw || pick_ar || pick_w;
-      if (!done && (pos < row_wid)) begin
-        if (resp_any && !(req_any && (run_after >= weight))) begin
-          if (!req_any) run_after = '0;
-          else if (run_after != '1) run_after = run_after + 1'b1;
-          if (pick_b) begin
-            take_b = 1'b1;
-            hdr_src[pos[2:0]] = MsgB;
-            pos = pos + 1'b1;
-          end else begin
-            take_r = 1'b1;
-            hdr_src[pos[2:0]] = MsgR;
-            long_pos = pos;
-            done = 1'b1;
-          end
-        end else if (req_any) begin
-          run_after = '0;
-          choice = ReqW;
-          req_vec = {pick_w, pick_ar, pick_aw};
-          for (int k = Requests - 1; k >= 0; k--) begin
-            if (req_vec[rotate(turn_after, 2'(k))]) choice = rotate(turn_after, 2'(k));
-          end
-          turn_after = rotate(choice, 2'd1);
-          if (choice == ReqAw) begin
-            take_aw = 1'b1;
-            hdr_src[pos[2:0]] = MsgAw;
-            pos = pos + 1'b1;
-          end else if (choice == ReqAr) begin
-            take_ar = 1'b1;
-            hdr_src[pos[2:0]] = MsgAr;
-            pos = pos + 1'b1;
-          end else begin
-            take_w = 1'b1;
-            hdr_src[pos[2:0]] = MsgW;
-            long_pos = pos;
-            done = 1'b1;
-          end
-        end else begin
-          done = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign long_valid = take_r || take_w;
-  assign long_body_here = long_valid && ((long_pos + 1'b1) < row_wid);
-
-  // Map every slot position of the row to its source
-  always_comb begin
-    logic [BodyW-1:0] body;
-    logic [BeatIdxW-1:0] beat;
-    logic [BodyW-1:0] offset;
-    logic [PosW-1:0] new_body;
-    logic strobed;
-
-    cont_pop = 1'b0;
-    for (int p = 0; p < SlotsPerRow; p++) begin
-      sel[p] = '0;
-      body   = msg_pos + BodyW'(p);
-      beat   = '0;
-      for (int j = 1; j < MaxMsgBeats; j++) begin
-        if ((BeatIdxW'(j) <= msg_last_beat) && (body >= msg_start[j])) beat = BeatIdxW'(j);
-      end
-      offset   = body - msg_start[beat];
-      strobed  = msg_is_w && !msg_full[beat];
-      new_body = PosW'(p) - long_pos - 1'b1;
-      if (PosW'(p) < cont_cnt) begin
-        sel[p].fresh = (BodyW'(p) >= offset);
-        if (offset == '0) cont_pop = 1'b1;
-        if (strobed && (offset == '0)) begin
-          sel[p].src = SrcStrb;
-        end else begin
-          sel[p].src  = SrcData;
-          sel[p].slot = strobed ? SlotIdxW'(offset - 1'b1) : SlotIdxW'(offset);
-        end
-      end else if (hdr_src[p] != SrcPad) begin
-        sel[p].src = hdr_src[p];
-      end else if (long_valid && (PosW'(p) > long_pos) && (PosW'(p) < row_wid)) begin
-        sel[p].fresh = 1'b1;
-        if (take_w && !w.full[0] && (new_body == '0)) begin
-          sel[p].src = SrcStrb;
-        end else begin
-          sel[p].src  = SrcData;
-          sel[p].slot = (take_w && !w.full[0]) ? SlotIdxW'(new_body - 1'b1) : SlotIdxW'(new_body);
-        end
-      end
-    end
-  end
-
-  // Issue a row: a flit starts only with something to send
-  assign issue_row0 = !flit_phase && !buf_busy[wr_buf] && (msg_active || any_ok) && !link.clear;
-  assign issue = issue_row0 || (flit_phase && !link.clear);
-
-  // Pop staging
-  assign pop_r = issue && ((msg_active && !msg_is_w && cont_pop) || (take_r && long_body_here));
-  assign pop_w = issue && ((msg_active && msg_is_w && cont_pop) || (take_w && long_body_here));
-  assign r.pop = pop_r;
-  assign w.pop = pop_w;
-  assign aw.ready = issue && take_aw;
-  assign ar.ready = issue && take_ar;
-  assign b.ready = issue && take_b;
-
-  // Track rows, messages and write order
-  always_ff @(posedge clk) begin
-    if (!rst_n || link.clear) begin
-      flit_phase <= 1'b0;
-      wr_buf <= 1'b0;
-      aw_pending <= '0;
-      resp_run <= '0;
-      req_turn <= ReqAw;
-      msg_active <= 1'b0;
-      msg_is_w <= 1'b0;
-      msg_last_beat <= '0;
-      msg_full <= '0;
-      msg_start <= '0;
-      msg_len <= '0;
-      msg_pos <= '0;
-      sb_valid <= 1'b0;
-      sb_row <= 1'b0;
-      sb_buf <= 1'b0;
-    end else begin
-      sb_valid <= issue;
-      if (issue) begin
-        flit_phase <= !flit_phase;
-        if (flit_phase) wr_buf <= !wr_buf;
-        sb_row <= flit_phase;
-        sb_buf <= wr_buf;
-        resp_run <= run_after;
-        req_turn <= turn_after;
-        aw_pending <= aw_pending + PendW'(take_aw) - PendW'(take_w && w_hdr_new.last);
-        if (long_valid) begin
-          msg_active <= 1'b1;
-          msg_is_w <= take_w;
-          msg_last_beat <= take_w ? w_hdr_new.beats : r_hdr_new.beats;
-          msg_full <= take_w ? w_hdr_new.full : '0;
-          for (int j = 0; j < MaxMsgBeats; j++) begin
-            msg_start[j] <= take_w ? w_start[j] : BodyW'(j * BeatSlots);
-          end
-          msg_len <= take_w ? w_len : BodyW'(r_beats) * BodyW'(BeatSlots);
-          msg_pos <= BodyW'(row_wid) - BodyW'(long_pos) - 1'b1;
-        end else if (cont_ends) begin
-          msg_active <= 1'b0;
-        end else begin
-          msg_pos <= msg_pos + BodyW'(row_wid);
-        end
-      end
-    end
-  end
-
-  // Capture headers and staging heads every cycle
-  always_ff @(posedge clk) begin
-    sb_sel <= sel;
-    aw_hdr <= aw.ax;
-    ar_hdr <= ar.ax;
-    b_hdr <= b.b;
-    r_hdr <= r_hdr_new;
-    w_hdr <= w_hdr_new;
-    r_head <= r.data;
-    w_head <= w.data;
-    w_head_strb <= w.strb;
-  end
-
-  // Hold a popped beat for the rows after its first. The first row reads the staging head
-  // registered in the pop cycle, so the late pop decision never enables a wide register.
-  always_ff @(posedge clk) begin
-    if (!rst_n || link.clear) begin
-      pop_r_late <= 1'b0;
-      pop_w_late <= 1'b0;
-    end else begin
-      pop_r_late <= pop_r;
-      pop_w_late <= pop_w;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pop_r_late) beat_data <= r_head;
-    else if (pop_w_late) beat_data <= w_head;
   end
 
   // Count credits
@@ -467,60 +155,5 @@ module bry_pack #(
       end
     end
   end
-
-  // Assemble the row in the second stage
-  logic [SlotsPerRow-1:0][SlotW-1:0] row_slots;
-
-  always_comb begin
-    logic [DataW-1:0] source_beat;
-
-    for (int p = 0; p < SlotsPerRow; p++) begin
-      if (!sb_sel[p].fresh) source_beat = beat_data;
-      else if (pop_w_late) source_beat = w_head;
-      else source_beat = r_head;
-      unique case (sb_sel[p].src)
-        MsgAw: row_slots[p] = SlotW'({aw_hdr, MsgAw});
-        MsgAr: row_slots[p] = SlotW'({ar_hdr, MsgAr});
-        MsgB: row_slots[p] = SlotW'({b_hdr, MsgB});
-        MsgR: row_slots[p] = SlotW'(r_hdr);
-        MsgW: row_slots[p] = SlotW'(w_hdr);
-        SrcStrb: row_slots[p] = w_head_strb;
-        SrcData: row_slots[p] = source_beat[sb_sel[p].slot*SlotW+:SlotW];
-        default: row_slots[p] = '0;
-      endcase
-    end
-  end
-
-  // Write rows into the flit buffers
-  always_ff @(posedge clk) begin
-    if (sb_valid && !sb_row) flit_row0[sb_buf] <= row_slots;
-    if (sb_valid && sb_row) flit_row1[sb_buf] <= row_slots[Row1Slots-1:0];
-  end
-
-  // Hand flits to replay, row 1 right after row 0
-  always_ff @(posedge clk) begin
-    if (!rst_n || link.clear) begin
-      buf_busy <= '0;
-      row0_ready <= '0;
-      rd_buf <= 1'b0;
-      out_row1 <= 1'b0;
-    end else begin
-      if (issue_row0) buf_busy[wr_buf] <= 1'b1;
-      if (sb_valid && !sb_row) row0_ready[sb_buf] <= 1'b1;
-      if (!out_row1 && row0_ready[rd_buf] && payload.ready) begin
-        row0_ready[rd_buf] <= 1'b0;
-        out_row1 <= 1'b1;
-      end
-      if (out_row1 && payload.ready) begin
-        out_row1 <= 1'b0;
-        buf_busy[rd_buf] <= 1'b0;
-        rd_buf <= !rd_buf;
-      end
-    end
-  end
-
-  assign payload.valid = out_row1 || row0_ready[rd_buf];
-  assign payload.row   = out_row1;
-  assign payload.slots = out_row1 ? RowW'(flit_row1[rd_buf]) : flit_row0[rd_buf];
 
 endmodule

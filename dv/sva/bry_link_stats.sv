@@ -368,11 +368,11 @@ bind bry_top bry_link_stats #(
     .full_resend(u_replay.fire_full),
     .fresh(u_replay.fresh),
     .free_cnt(u_replay.free_cnt),
-    .credit_wait(u_pack.new_ok && ((b_stage.valid && !u_pack.b_ok) ||
-                                   (aw_stage.valid && !u_pack.aw_ok) ||
-                                   (ar_stage.valid && !u_pack.ar_ok) ||
-                                   (u_pack.r_run[0] && !u_pack.r_ok) ||
-                                   (u_pack.w_run[0] && !u_pack.w_ok))),
+    .credit_wait(u_pack.u_select.new_ok && ((b_stage.valid && !u_pack.u_select.b_ok) ||
+                                            (aw_stage.valid && !u_pack.u_select.aw_ok) ||
+                                            (ar_stage.valid && !u_pack.u_select.ar_ok) ||
+                                            (u_pack.u_select.r_run[0] && !u_pack.u_select.r_ok) ||
+                                            (u_pack.u_select.w_run[0] && !u_pack.u_select.w_ok))),
     .tx_valid(tx_flit.valid),
     .tx_row(tx_flit.row),
     .tx_hdr(tx_flit.hdr),

@@ -79,7 +79,7 @@ bind bry_pack bry_pack_cov #(
     .take_aw(take_aw),
     .take_ar(take_ar),
     .take_b (take_b),
-    .r_beats(r_hdr_new.beats),
-    .w_beats(w_hdr_new.beats),
+    .r_beats(u_select.r_hdr_new.beats),
+    .w_beats(u_select.w_hdr_new.beats),
     .in_use (in_use)
 );

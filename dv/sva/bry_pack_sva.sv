@@ -113,7 +113,7 @@ bind bry_pack bry_pack_sva #(
     .payload_row  (payload.row),
     .payload_slots(payload.slots),
     .issue        (issue),
-    .hdr_src      (hdr_src),
+    .hdr_src      (u_select.hdr_src),
     .in_use       (in_use),
     .r_pop        (r.pop),
     .r_valid      (r.valid[0]),

@@ -164,7 +164,7 @@ function automatic logic [SlotBits-1:0] reserved_slot(logic [2:0] tag);
 endfunction
 
 function automatic bit packer_idle();
-  return !u_a.u_pack.out_row1 && u_a.u_pack.row0_ready == '0;
+  return !u_a.u_pack.out_row1 && u_a.u_pack.u_select.row0_ready == '0;
 endfunction
 
 // Wait until A's packer has had nothing to send for a while

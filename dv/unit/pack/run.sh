@@ -20,7 +20,8 @@ timeout -k 30 "$build_limit" verilator --binary --timing --assert --timescale 1n
   -x-initial unique -x-assign unique \
   --top-module bry_pack_tb -Mdir "$build/obj" -o bry_pack_tb \
   -CFLAGS -O1 "$root/dv/unit/pack/lint.vlt" \
-  "$rtl/bry_pkg.sv" "$rtl"/if/*.sv "$rtl/bry_pack.sv" \
+  "$rtl/bry_pkg.sv" "$rtl"/if/*.sv "$rtl/bry_pack_pkg.sv" "$rtl/bry_pack_select.sv" \
+  "$rtl/bry_pack_slice.sv" "$rtl/bry_pack.sv" \
   "$root/dv/sva/bry_pack_sva.sv" "$root/dv/unit/pack/bry_pack_tb.sv" \
   >"$build/build.log" 2>&1 || status=$?
 if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
