@@ -96,6 +96,8 @@ module bry_pack #(
     logic [BeatSlots-1:0][SliceW-1:0] r_data;
     logic [BeatSlots-1:0][SliceW-1:0] w_data;
 
+    // Pass a slice only the header bits that can be set in its range. Synthesis keeps the slice
+    // boundary, so constant bits passed in would cost logic in the slice.
     for (genvar p = 0; p < SlotsPerRow; p++) begin : g_pos
       assign slice_hdr[p] = hdr_slots[p][Lsb+:SliceHdrW];
     end
