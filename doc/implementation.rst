@@ -190,6 +190,10 @@ are laid out in the parts that it lists, each named as the ``UNIT``.
      - 55,412
      - ``bry_axi_sub_wstage`` (13,641), ``bry_axi_sub_wtab`` (13,163),
        ``bry_axi_sub_rtab`` (21,400), ``bry_axi_sub_axq`` (2,511)
+   * - ``bry_pack``
+     - 58,075
+     - ``bry_pack_slice0`` (27,927), ``bry_pack_slice1`` (25,073),
+       ``bry_pack_select`` (3,714)
 
 The AW and AR queues of ``bry_unpack`` are the same module with the same
 parameters, so the one layout ``bry_unpack_axq`` stands for both. The credit
@@ -201,15 +205,42 @@ and local completion logic of ``bry_axi_sub`` (412 cells) are in no part.
 Each part was synthesized alone and taken through pin placement, with every
 pin placed.
 
-``bry_pack`` (64,382 cells) is larger, but the table lists no parts for
-it, so it is laid out whole. A split of ``bry_pack`` into its row decision,
-two bit slices of row assembly and its flit buffers gave parts of 2,304,
-25,783 and 20,272 cells, but the whole unit grew to 74,471 cells (9,068 um2
-against 8,024 um2), because the hierarchical synthesis does not optimize
-across the part boundaries, and the split was not taken into the RTL. ``bry_replay`` is laid out at its default
-depth of 256 flits in four parts. ``bry_replay_valid`` holds the valid bit
-of each sequence and the resend scan over them, ``bry_replay_entry`` the
-replay entry of each sequence, ``bry_replay_free`` the free list, and
+``bry_pack`` is laid out as its row decision and two datapath slices.
+``bry_pack_select`` finds the staged runs, checks credit, chooses the
+messages of each row, and holds the slot sources of the second stage, the
+registered headers and the flit handshake with ``bry_replay``. Each
+``bry_pack_slice`` holds half of the bits of every slot (bits 63:0 in
+``bry_pack_slice0``, bits 127:64 in ``bry_pack_slice1``) with its own
+staging heads, held beat, row assembly, both flit buffers and the output
+multiplexer. The slices share no data, and only the slot sources (56 bits)
+and seven control bits go to both. The row decision places the headers in
+their slot positions, and a slice receives only the header bits that can be
+set in its range (64 per slot in the lower slice, 24 in the upper), because
+the hierarchical synthesis does not carry constants across a part boundary.
+The credit counters of ``bry_pack`` (706 cells) are in no part. In the
+synthesis step of ``make pnr UNIT=bry_pack`` the split unit has 58,075
+cells of 8,157 um2, against 64,382 cells of 8,025 um2 before the split, so
+it has fewer but larger cells and 1.6% more area. The part counts in the
+table come from ``make pnr UNIT=bry_pack_select`` (and ``_slice0``,
+``_slice1``). The parts have 1,089, 2,176 and 1,856 port pins, so each die
+is sized from the utilization, and they have not yet been taken through pin
+placement.
+
+An earlier split into the row decision, two bit slices of row assembly and
+a part for the flit buffers had the same 7,459 flops, but the unit grew to
+74,471 cells (9,068 um2). Its slices received each header as a full 64-bit
+slice of the slot, so they could not fold the bits that are always zero,
+and each built a header multiplexer for every bit. Built that way, the
+upper slice of the present split has 30,750 cells (4,110 um2) instead of
+25,073 (3,726 um2). Flit buffers in a module of their own next to row
+assembly cost much less, 1,358 more cells in the lower slice (29,285 against
+27,927) and no more area. Both figures come from the same synthesis step on
+a copy of the RTL changed that way.
+
+``bry_replay`` is laid out at its default depth of 256 flits in four parts.
+``bry_replay_valid`` holds the valid bit of each sequence and the resend
+scan over them, ``bry_replay_entry`` the replay entry of each sequence,
+``bry_replay_free`` the free list, and
 ``bry_replay_send`` the SRAM port, the write holding register and the
 transmit rows. The replay SRAM stays an instance of ``bry_replay``, because
 the ``seq_order`` proof reads it by that path, so the wrapper of

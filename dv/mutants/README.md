@@ -105,7 +105,7 @@ compared, not only the outputs.
 | proof | unit | unmatched registers | partitions | closed at depth 2 | closed at depth 6 | wall time |
 |---|---|---|---|---|---|---|
 | m21_eq | bry_protect_rx | found_valid, found_missing, fixed_valid, fixed_bad, check_valid, check_bad | 121 | 115 | 6 | 282 s |
-| m25_eq | bry_pack | sb_valid, sb_buf | 133 | 133 | 0 | 472 s |
+| m25_eq | bry_pack | sb_valid, sb_buf | 195 | 195 | 0 | 138 s |
 
 The wall times were measured with two eqy jobs on a shared 8-core machine. The script stops eqy
 after 30 minutes and reports a proof that has not closed by then as a failure.
