@@ -27,10 +27,10 @@ times it with OpenSTA.
      - Worst setup slack +223.0 ps (W staging macro enable in
        ``bry_axi_sub``, from the R staging read pointer of ``bry_axi_mgr``
        through ``bry_pack``), TNS 0. Per unit: ``bry_axi_mgr`` +362.4 ps,
-       ``bry_replay`` +617.5 ps, ``bry_pack`` +1,078.9 ps, ``bry_reorder``
-       +1,142.1 ps, ``bry_unpack`` +1,318.3 ps, ports +1,406.2 ps,
-       ``bry_lsm`` +1,907.6 ps, ``bry_protect`` +2,212.0 ps. 29 min 37 s,
-       peak 2.3 GB.
+       ``bry_replay`` +478.5 ps, ``bry_pack`` +1,078.9 ps, ``bry_reorder``
+       +1,173.0 ps, ``bry_unpack`` +1,318.3 ps, ports +1,406.2 ps,
+       ``bry_lsm`` +1,907.6 ps, ``bry_protect`` +2,166.5 ps. 16 min 39 s
+       wall clock on two cores, peak 2.3 GB resident.
      - ``make synth``
    * - Hold at the fast corner (BC), before buffering
      - checked
@@ -38,14 +38,15 @@ times it with OpenSTA.
        ``s_axi_wdata`` and ``s_axi_wstrb`` into staging macro write pins
        (2,176 endpoints: 1,024 in the R staging of ``bry_axi_mgr``, 1,152 in
        the W staging of ``bry_axi_sub``), left to the hold repair of layout.
-       Every other path +1.76 ps or more (``bry_reorder`` bank write data),
-       the other units +21.1 ps or more. 390 slew and 95 capacitance
+       Every other path +1.48 ps or more (``bry_reorder`` bank write data),
+       the other units +21.1 ps or more. 382 slew and 95 capacitance
        violations before buffering.
-     - ``make synth``. The endpoint count is from an OpenSTA query of every
-       negative hold endpoint on the same netlist.
+     - ``make synth``. The endpoint count and the other paths are from
+       ``syn/hold_endpoints.tcl``, run by hand in OpenSTA on the same
+       netlist at BC.
    * - Cells and area after synthesis
      - none stated
-     - 576,770 cells, 164,482.4 um^2
+     - 576,438 cells, 164,510.7 um^2
      - ``make synth``
    * - Macros
      - every array over 4,096 bits in a macro
@@ -74,23 +75,12 @@ times it with OpenSTA.
        ``_entry``, ``_free``, ``_send``), then ``syn/sta.tcl`` run by hand at
        WC and BC
 
-The synthesis and gate-level figures were taken on the RTL before its
-send-window function and its Verible reformatting. The design that
-``syn/elab.ys`` elaborates from the present RTL was written out as RTLIL and
-compared by hand with that of the earlier RTL. The two are identical apart
-from source-position attributes. Since then ``bry_protect_rx`` and
-``bry_replay`` have been split into submodules for layout. Each split was
-proved equivalent to the unit before it with eqy, through the unit's
-flat-port wrapper, but ``make synth`` and ``make gls`` have not been run
-again, and the cell counts of a hierarchical synthesis change with the new
-module boundaries.
-
-The netlist is not buffered before placement. It therefore has 390 slew and
+The netlist is not buffered before placement. It therefore has 382 slew and
 95 capacitance violations, and hold at the fast corner is negative (-30 ps)
 on paths from input ports into macro write pins. Both are left to layout. In
 the ``bry_axi_mgr`` layout the flow inserted 1,555 hold buffers and estimated
 +30.7 ps of hold slack after global route, but that run did not finish.
-``make synth`` took 29 min 37 s beside other builds.
+``make synth`` took 16 min 39 s on two cores beside other builds.
 
 Buffer sizes
 ------------
@@ -122,6 +112,14 @@ Gate-level simulation
 
 ``make gls`` runs the netlist that ``make synth`` left in Icarus, starting
 from X. It needs about 11 GB of memory.
+
+The figures below were taken on a netlist of the RTL before its send-window
+function, its Verible reformatting and the split of ``bry_protect_rx`` and
+``bry_replay`` into submodules. ``make gls`` has not been run on the netlist
+of the present RTL. The RTLIL that ``syn/elab.ys`` elaborates was compared
+by hand across the first two changes and differed only in source-position
+attributes. Each split was proved equivalent to the unit before it with eqy,
+through the unit's flat-port wrapper.
 
 .. list-table::
    :header-rows: 1
