@@ -245,12 +245,15 @@ top. The RTL modules contain no assertions.
    * - ``bry_link_order_sva``
      - Across the two instances, each flit taken by the sending replay unit
        is released once, in order and with its payload by the receiving
-       reorder unit, in both directions. At the end of the run every flit
-       sent since both sides last cleared must have been released, unless
-       the receiver alone cleared after it was sent (a link failure or
-       peer reset, which drops it) or the sender cleared and the receiver
-       has not yet. The test waits up to 8,192 cycles for the last flits
-       before this check.
+       reorder unit, in both directions. The checker counts the flits still
+       owed, and every test ends with a drain step that waits up to 8,192
+       cycles for them and then fails the test if any remain. A run that the
+       watchdog stops fails without this step. A flit is not
+       owed when the receiver alone cleared after it was sent (a link failure
+       or peer reset, which drops it) or when the sender cleared and the
+       receiver has not yet. At the end of the run the checker prints the
+       count and sequence numbers of the flits between send and release,
+       and it gives no verdict of its own.
    * - ``bry_link_credit_sva``
      - Across the two instances, the credits in use on each channel never
        exceed the far buffer's pool and are never fewer than its occupancy

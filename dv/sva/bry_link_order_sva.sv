@@ -113,15 +113,19 @@ module bry_link_order_sva #(
   c_release :
   cover property (@(posedge clk) disable iff (!checking) release_valid);
 
-  // Every flit sent since both sides last started over is released by the end of the run
+  // Print the flits still owed at the end of the run. The test's drain step gives the verdict,
+  // and this line names the sequence numbers behind a failure.
   final begin
     string state;
-    state = "compared";
+    state = "owed";
     if (!checking) state = "not compared across a one-sided clear";
     else if (dropped_q) state = "dropped by a clear of the receiver";
-    $display("%s: %0d flits between send and release at the end of the run, %s", Name, in_flight,
-             state);
-    if (owed) $error("%s: %0d flits sent and never released", Name, in_flight);
+    if (in_flight == '0) begin
+      $display("%s: no flit between send and release at the end of the run", Name);
+    end else begin
+      $display("%s: %0d flits between send and release at the end of the run (seq %0d to %0d), %s",
+               Name, in_flight, released_count_q[SeqW-1:0], SeqW'(sent_count_q - 1'b1), state);
+    end
   end
 
 endmodule

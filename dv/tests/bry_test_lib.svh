@@ -66,8 +66,9 @@ function automatic string verdict_reason(int errors, int failures, int channel);
   return {tally, ", first one above"};
 endfunction
 
-// Give the flits still on the link time to be released before the end-of-run check of
-// bry_link_order_sva. The limit covers a replay timeout and a NAK holdoff at their reset values.
+// Give the flits still on the link time to be released, then fail the test for any that the
+// order checkers still count as owed. Every test ends through finish_test and so through this
+// check. The limit covers a replay timeout and a NAK holdoff at their reset values.
 localparam int DrainLimit = 8192;
 
 task automatic drain_link();
