@@ -218,8 +218,8 @@ part is laid out with its 8 macros. The sequencing, ACK and NAK tracking,
 resend choice and timers of ``bry_replay`` (3,252 cells) are in no part.
 Some outputs of the parts (the entry map, the free list state and the
 holding register) are read only by the bound checkers and the proofs, which
-find them by name in ``bry_replay``. Synthesis removes them, and a reduction
-in ``bry_replay`` keeps lint from reporting them as unused. At
+find them by name in ``bry_replay``. Synthesis removes them, and lint
+waives each of them by name in ``rtl/bry_lint.vlt``. At
 128 flits the unit would still have 54,845 cells, because the send window,
 and so the entry map and the scan, stay at 256.
 ``bry_protect_rx`` (56,871 cells) is laid out as its three pipeline

@@ -80,7 +80,6 @@ module bry_axi_sub #(
   logic                         w_stage_ready;
   logic    [         OwedW-1:0] illegal_owed_q;
   logic                         illegal_pulse_q;
-  logic                         stage_count_unused;
 
   assign clear = link.clear;
   assign link_open = link.open;
@@ -171,8 +170,6 @@ module bry_axi_sub #(
       .out_data (ar_stage.ax),
       .count    (ar_stage_count)
   );
-
-  assign stage_count_unused = ^{aw_stage_count, ar_stage_count};
 
   // Track outstanding writes and route W beats
   bry_axi_sub_wtab #(

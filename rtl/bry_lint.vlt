@@ -8,10 +8,44 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bry_peer_if.sv" -match "*'hdr'*"
 // the two, so the flag carried with each W beat is not used by the logic.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bry_w_if.sv" -match "*'last'*"
 
-// bry_axi_mgr keeps these for its bound checker, which bounds the lists with them.
+// bry_axi_sub takes no decision from the request staging counts. The bound FIFO checker
+// bounds each count inside its FIFO.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_axi_sub.sv" -match "*'aw_stage_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_axi_sub.sv" -match "*'ar_stage_count'*"
+
+// The signals below are read only by bound checkers, statistics or proofs, which find them by
+// name. Synthesis removes them. They are waived here to keep logic for lint out of the RTL.
+
+// bry_axi_mgr_bounds_sva checks that the AW length list has room for every push
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_axi_mgr.sv" -match "*'len_in_ready'*"
+
+// bry_axi_mgr_bounds_sva bounds the R staging occupancy
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_axi_mgr.sv" -match "*'r_count'*"
+
+// bry_axi_mgr_bounds_sva bounds the B staging occupancy
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_axi_mgr.sv" -match "*'b_count'*"
+
+// Entry map of bry_replay, read by bry_replay_sva and the seq_order proof
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'map_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'map_entry'*"
+
+// Free list counts, read by bry_replay_sva, bry_link_stats and the seq_order proof
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'fresh'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'free_cnt'*"
+
+// Free list contents and pointers, read by the seq_order proof
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'free_mem'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'free_rd'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'free_wr'*"
+
+// Holding register load, read by bry_replay_sva and bry_replay_cov
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'hold_load'*"
+
+// Holding register drain, read by bry_replay_cov
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'hold_drain'*"
+
+// Holding register contents, read by the seq_order proof
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'hold_data'*"
 
 // The sequence number of a released flit is read only by the bound reorder
 // checker, because bry_unpack needs only the order of arrival.

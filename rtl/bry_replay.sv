@@ -628,17 +628,9 @@ module bry_replay #(
       .rd_data(ram_rd_data)
   );
 
-  // Keep the tables and the holding register in view of the bound checkers and proofs, which read
-  // them by name in this module
-  logic checker_view_unused;
-
-  assign checker_view_unused = ^{
-    map_valid, map_entry, fresh, free_mem, free_rd, free_wr, free_cnt, hold_load, hold_drain, hold_data
-  };
-
   // Send one row every cycle
   assign tx.valid = 1'b1;
-  assign tx.row = phase;
+  assign tx.row   = phase;
 
   // Build the header
   always_comb begin
