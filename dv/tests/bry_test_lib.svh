@@ -67,8 +67,9 @@ function automatic string verdict_reason(int errors, int failures, int channel);
 endfunction
 
 // Give the flits still on the link time to be released, then fail the test for any that the
-// order checkers still count as owed. Every test ends through finish_test and so through this
-// check. The limit covers a replay timeout and a NAK holdoff at their reset values.
+// order checkers still count as owed. Every test gives its verdict in finish_test and so after
+// this check, and only a run that the watchdog stops, which has failed already, ends without it.
+// The limit covers a replay timeout and a NAK holdoff at their reset values.
 localparam int DrainLimit = 8192;
 
 task automatic drain_link();
