@@ -66,8 +66,10 @@ function automatic string verdict_reason(int errors, int failures, int channel);
   return {tally, ", first one above"};
 endfunction
 
-// Give the flits still on the link time to be released before the end-of-run check of
-// bry_link_order_sva. The limit covers a replay timeout and a NAK holdoff at their reset values.
+// Give the flits still on the link time to be released, then fail the test for any that the
+// order checkers still count as owed. Every test gives its verdict in finish_test and so after
+// this check, and only a run that the watchdog stops, which has failed already, ends without it.
+// The limit covers a replay timeout and a NAK holdoff at their reset values.
 localparam int DrainLimit = 8192;
 
 task automatic drain_link();
