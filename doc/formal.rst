@@ -72,57 +72,75 @@ case ends within seconds. The floor of 300 s keeps the short tasks, which need
 delays and of load.
 
 The table gives one run of ``make formal`` (all five proofs, three tasks at a
-time, under ``taskset -c 0-5``) on the present RTL, on the 8-core machine
-shared with other builds and a layout run. The load average is the one-minute
-figure when the task ended. Every task ran with a limit of 1,800 s, and the
-limits in the table were set from this run and the CI runs under `Proofs in
-CI`_ afterwards. The run took 41 minutes, and every task passed.
+time, under ``taskset -c 5-7``) on the RTL after the split of
+``bry_protect_rx`` into three stages and of ``bry_replay`` into four parts.
+The sequencing, credit and response harnesses hold the split ``bry_replay``,
+and ``seq_order`` reads its entry map, free list and replay RAM by
+hierarchical reference. The machine (8 cores) was shared with two layout runs
+and with other simulator builds on the same cores. The load is the
+one-minute load average when the task ended. Sampled every 30 s, it lay
+between 11 and 19 during the run. The run took 2,316 s (39 minutes) with
+2,042 s of processor time, and every task passed. Its largest process held
+0.93 GB.
 
-================================  ==========================  =========  ==============  =====  ======  ======
-Task                              Engine and depth            Wall time  Processor time  Load   Limit   Result
-================================  ==========================  =========  ==============  =====  ======  ======
-``axi_sub_handshake`` ``prove``   abc pdr, unbounded          56 s       32 s            8.79   300 s   pass
-``axi_sub_handshake`` ``rlast``   smtbmc bitwuzla, depth 13   215 s      113 s           14.46  420 s   pass
-``axi_sub_handshake`` ``cover``   smtbmc yices, depth 24      22 s       13 s            7.47   300 s   pass
-``axi_mgr_handshake`` ``prove``   abc pdr, unbounded          30 s       18 s            8.69   300 s   pass
-``axi_mgr_handshake`` ``wlast``   smtbmc bitwuzla, depth 20   564 s      237 s           19.08  780 s   pass
-``axi_mgr_handshake`` ``cover``   smtbmc yices, depth 24      16 s       9 s             9.81   300 s   pass
-``seq_order`` ``prove``           smtbmc bitwuzla, unbounded  284 s      142 s           17.24  480 s   pass
-``seq_order`` ``prove_drop``      smtbmc bitwuzla, unbounded  213 s      89 s            18.71  300 s   pass
-``seq_order`` ``bmc``             abc bmc3, depth 31          1364 s     442 s           16.11  1380 s  pass
-``seq_order`` ``bmc_drop``        abc bmc3, depth 31          1166 s     382 s           16.94  1200 s  pass
-``seq_order`` ``cover``           smtbmc yices, depth 28      14 s       5 s             18.98  300 s   pass
-``seq_order`` ``cover_drop``      smtbmc yices, depth 28      26 s       10 s            19.05  300 s   pass
-``credit_bound`` ``induct``       smtbmc bitwuzla, unbounded  111 s      52 s            19.03  300 s   pass
-``credit_bound`` ``cover``        smtbmc yices, depth 20      168 s      87 s            17.24  360 s   pass
-``credit_bound`` ``frame``        abc bmc3, depth 14          987 s      331 s           16.38  1020 s  pass
-``credit_bound`` ``frame_cover``  smtbmc yices, depth 14      218 s      121 s           16.27  480 s   pass
-``resp_bound`` ``bmc``            abc bmc3, depth 44          608 s      324 s           12.10  1020 s  pass
-``resp_bound`` ``return``         abc bmc3, depth 44          383 s      171 s           13.64  540 s   pass
-``resp_bound`` ``cover``          smtbmc yices, depth 30      184 s      91 s            16.78  360 s   pass
-================================  ==========================  =========  ==============  =====  ======  ======
+The limits were set before the splits, from an earlier run of ``make
+formal`` under ``taskset -c 0-5`` at load averages of 7 to 19 and from the CI
+runs under `Proofs in CI`_. The last column gives the processor time of that
+earlier run, which took 41 minutes and passed every task.
+
+================================  ==========================  =========  ==============  =====  ======  ======  ==============
+Task                              Engine and depth            Wall time  Processor time  Load   Limit   Result  Processor time
+                                                                                                                before splits
+================================  ==========================  =========  ==============  =====  ======  ======  ==============
+``axi_sub_handshake`` ``prove``   abc pdr, unbounded          103 s      28 s            17.02  300 s   pass    32 s
+``axi_sub_handshake`` ``rlast``   smtbmc bitwuzla, depth 13   400 s      96 s            16.91  420 s   pass    113 s
+``axi_sub_handshake`` ``cover``   smtbmc yices, depth 24      29 s       8 s             17.12  300 s   pass    13 s
+``axi_mgr_handshake`` ``prove``   abc pdr, unbounded          76 s       21 s            17.02  300 s   pass    18 s
+``axi_mgr_handshake`` ``wlast``   smtbmc bitwuzla, depth 20   738 s      187 s           14.16  780 s   pass    237 s
+``axi_mgr_handshake`` ``cover``   smtbmc yices, depth 24      31 s       9 s             17.15  300 s   pass    9 s
+``seq_order`` ``prove``           smtbmc bitwuzla, unbounded  429 s      113 s           17.04  480 s   pass    142 s
+``seq_order`` ``prove_drop``      smtbmc bitwuzla, unbounded  197 s      64 s            16.88  300 s   pass    89 s
+``seq_order`` ``bmc``             abc bmc3, depth 31          1028 s     315 s           15.50  1380 s  pass    442 s
+``seq_order`` ``bmc_drop``        abc bmc3, depth 31          927 s      292 s           14.46  1200 s  pass    382 s
+``seq_order`` ``cover``           smtbmc yices, depth 28      14 s       5 s             13.27  300 s   pass    5 s
+``seq_order`` ``cover_drop``      smtbmc yices, depth 28      22 s       8 s             13.12  300 s   pass    10 s
+``credit_bound`` ``induct``       smtbmc bitwuzla, unbounded  85 s       38 s            14.03  300 s   pass    52 s
+``credit_bound`` ``cover``        smtbmc yices, depth 20      219 s      79 s            16.40  360 s   pass    87 s
+``credit_bound`` ``frame``        abc bmc3, depth 14          769 s      227 s           17.77  1020 s  pass    331 s
+``credit_bound`` ``frame_cover``  smtbmc yices, depth 14      328 s      95 s            17.87  480 s   pass    121 s
+``resp_bound`` ``bmc``            abc bmc3, depth 44          721 s      340 s           11.62  1020 s  pass    324 s
+``resp_bound`` ``return``         abc bmc3, depth 44          111 s      39 s            17.16  540 s   pass    171 s
+``resp_bound`` ``cover``          smtbmc yices, depth 30      150 s      78 s            13.93  360 s   pass    91 s
+================================  ==========================  =========  ==============  =====  ======  ======  ==============
 
 On a loaded machine a task gets less than a whole core, and its wall time
-grows with the load. In the run of the table the wall time was 1.7 to 3.1
-times the processor time. ``bmc`` and ``bmc_drop`` of ``seq_order`` and
-``frame`` of ``credit_bound`` ended 16 s, 34 s and 33 s short of the limits
-set from them, so at a load average near 17 or above, three tasks at a time,
-they can time out. The load average alone does not set the slowdown. In the CI
-runs and the ``seq_order`` run below it was 1.1 to 2.1 times at similar load
-averages. Fewer tasks at a time (``FORMAL_JOBS=1`` or ``2``) give each task a
-larger share of the machine, as explained under `Proofs in CI`_.
+grows with the load. In the run of the table the wall time was 1.9 to 4.2
+times the processor time, and more than three times in 12 of the 19 tasks.
+These still passed because they needed less processor time than in the runs
+that set their limits. ``rlast`` of ``axi_sub_handshake``, ``wlast`` of
+``axi_mgr_handshake`` and ``prove`` of ``seq_order`` ended 20 s, 42 s and 51 s
+short of their limits, so at a load average near 17, three tasks at a time on
+three shared cores, they can time out. In the earlier run, at 1.7 to 3.1
+times, ``bmc`` and ``bmc_drop`` of ``seq_order`` and ``frame`` of
+``credit_bound`` came within 16 s, 34 s and 33 s of the limits that were
+later set from it. The load average alone does not set the slowdown. In the
+CI runs and the ``seq_order`` run below it was 1.1 to 2.1 times at similar
+load averages. Fewer tasks at a time (``FORMAL_JOBS=1`` or ``2``) give each
+task a larger share of the machine, as explained under `Proofs in CI`_.
 
-The processor time of a task changes from run to run by up to a quarter.
-``cover`` of ``resp_bound`` needed 91 s in the run of the table and 113 s in
-the first CI run. The CI runs set the limits of ``rlast`` and ``wlast``, of
+On the same RTL the processor time of a task changes from run to run by up
+to a quarter. ``cover`` of ``resp_bound`` needed 91 s in the earlier full run
+and 113 s in the first CI run. After the splits most tasks needed less, and
+``return`` of ``resp_bound`` needed 39 s against 167 s to 173 s before, while
+``bmc`` of ``resp_bound`` needed 340 s against 317 s to 328 s. The CI runs set the limits of ``rlast`` and ``wlast``, of
 ``frame_cover`` and of the ``cover`` tasks of ``credit_bound`` and
 ``resp_bound``.
 
-A later run of ``make formal PROOF=seq_order`` with these limits, three tasks
-at a time under ``taskset -c 0-5``, passed in 8 minutes at one-minute load
-averages between 14 and 20. Its tasks took 222 s, 117 s, 499 s, 396 s, 11 s
-and 16 s in the order of the table, with 143 s, 84 s, 359 s, 295 s, 7 s and
-11 s of processor time.
+Before the splits, a run of ``make formal PROOF=seq_order`` with these limits,
+three tasks at a time under ``taskset -c 0-5``, passed in 8 minutes at
+one-minute load averages between 14 and 20. Its tasks took 222 s, 117 s,
+499 s, 396 s, 11 s and 16 s in the order of the table, with 143 s, 84 s,
+359 s, 295 s, 7 s and 11 s of processor time.
 
 The mutant equivalence proofs (``make formal PROOF=m21_eq`` and
 ``PROOF=m25_eq``) run under eqy, two jobs at a time, with a single limit of
@@ -134,8 +152,7 @@ Proofs
 ------
 
 The results below are those of the ``make formal`` run under `Time
-limits`_, which gives the time of every task. In an earlier run the largest
-process of ``credit_bound`` and ``resp_bound`` held 0.94 GB.
+limits`_, on the RTL after the splits, which gives the time of every task.
 
 =====================  =======================================================  ============================  ======
 Proof                  Shows                                                    Engine and depth              Result
@@ -314,7 +331,8 @@ Task            Reorder depth  Cover                                            
                                (``c_drop_delivered``)
 ==============  =============  ==================================================  ======
 
-Both cover tasks run to depth 28 with smtbmc yices and took 10 s and 15 s.
+Both cover tasks run to depth 28 with smtbmc yices and took 14 s and 22 s in
+the run under `Time limits`_.
 
 What the sequencing harness cuts, and why:
 

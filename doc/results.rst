@@ -303,37 +303,42 @@ Proofs
      - Make target
    * - Handshake proofs of ``bry_axi_sub``, ``bry_axi_mgr``
      - VALID holds until READY, and B comes only after WLAST
-     - Pass: handshake and ordering properties unbounded (abc pdr, 56 s and
-       30 s), RLAST bounded at depth 13 (215 s) and WLAST at depth 20 (564
-       s), three tasks at a time at load averages of 7.5 to 19
+     - Pass: handshake and ordering properties unbounded (abc pdr, 103 s and
+       76 s), RLAST bounded at depth 13 (400 s wall, 96 s of processor time)
+       and WLAST at depth 20 (738 s wall, 187 s of processor time), three
+       tasks at a time at load averages of 14 to 17, on the RTL after the
+       splits of ``bry_protect_rx`` and ``bry_replay``
      - ``make formal PROOF=axi_sub_handshake``, ``make formal
        PROOF=axi_mgr_handshake``
    * - ``seq_order`` proof
      - each sequenced flit is delivered once and in order, at sequence width
        4 with 4-flit buffers
      - Pass: unbounded by k-induction (smtbmc bitwuzla, induction length 10)
-       at reorder depths 4 (284 s) and 2 (213 s), bounded at depth 31 (abc
-       bmc3, 1,364 s and 1,166 s wall, 442 s and 382 s of processor time).
+       at reorder depths 4 (429 s) and 2 (197 s), bounded at depth 31 (abc
+       bmc3, 1,028 s and 927 s wall, 315 s and 292 s of processor time).
        The covers reach a lost flit's release and the drop path. At load
-       averages of 16 to 19 in the full ``make formal`` run. Alone, ``bmc``
-       took 499 s and ``bmc_drop`` 396 s at load averages of 14 to 20.
+       averages of 13 to 17 in the full ``make formal`` run on the RTL after
+       the split of ``bry_replay``, whose entry map, free list and replay RAM
+       the helper invariants read. Before the split, alone, ``bmc`` took
+       499 s and ``bmc_drop`` 396 s at load averages of 14 to 20.
      - ``make formal PROOF=seq_order``
    * - ``credit_bound`` proof
      - no credit exceeds its buffer
      - Pass: credit transport of two ``bry_pack``, ``bry_replay`` and
        ``bry_reorder`` sides over the lossy channel unbounded by k-induction
-       (111 s), assuming framing. Framing from ``bry_pack`` to ``bry_unpack``
-       bounded at depth 14 (987 s wall, 331 s of processor time). The covers
-       reach an empty pool and a returned credit in every channel (168 s,
-       218 s), at load averages of 16 to 19.
+       (85 s), assuming framing. Framing from ``bry_pack`` to ``bry_unpack``
+       bounded at depth 14 (769 s wall, 227 s of processor time). The covers
+       reach an empty pool and a returned credit in every channel (219 s,
+       328 s), at load averages of 14 to 18, on the RTL after the splits.
      - ``make formal PROOF=credit_bound``
    * - ``resp_bound`` proof
      - while the channel is clean, a pending response reaches its AXI port
        within a stated bound, at a stated depth
      - Pass: one response leaves the near receive buffer at least every 33
-       cycles (34 at ``s_axi``), bounded at depth 44 (608 s). Credit returns
-       within 13 cycles (383 s). Covers reached (184 s), at load averages of
-       12 to 17.
+       cycles (34 at ``s_axi``), bounded at depth 44 (721 s wall, 340 s of
+       processor time). Credit returns within 13 cycles (111 s). Covers
+       reached (150 s), at load averages of 12 to 17, on the RTL after the
+       splits.
      - ``make formal PROOF=resp_bound``
    * - Proofs in CI
      - every proof of ``formal/ci.list`` passes within its limits
@@ -355,15 +360,20 @@ Time limits
 ~~~~~~~~~~~
 
 Every proof task has a wall-clock limit of three times its largest measured
-processor time, at least 300 s and at most 1,800 s, in its ``.sby`` file. On
-the shared machine of these runs a task took 1.1 to 3.1 times its processor
-time. In the full ``make formal`` run, ``seq_order`` ``bmc`` and ``bmc_drop`` and
-``credit_bound`` ``frame`` ended 16 s, 34 s and 33 s short of the limits that
-were later set from that run (load averages of 16 to 17, three tasks at a
-time). At a load average near 17 or above they can still time out, and
-``FORMAL_JOBS=1`` gives each task more of the machine. The mutant
-equivalence proofs (``m21_eq``, ``m25_eq``) keep one eqy limit of 1,800 s for
-the whole proof rather than a limit from their measured time.
+processor time, at least 300 s and at most 1,800 s, in its ``.sby`` file. The
+limits were set from runs before the splits of ``bry_protect_rx`` and
+``bry_replay``. In the full ``make formal`` run after the splits (three tasks
+at a time on three cores shared with other builds, load averages of 11 to 19)
+every task passed, but a task took 1.9 to 4.2 times its processor time, more
+than three times in 12 of the 19 tasks. ``axi_sub_handshake`` ``rlast``,
+``axi_mgr_handshake`` ``wlast`` and ``seq_order`` ``prove`` ended 20 s, 42 s
+and 51 s short of their limits. In the run before the splits, ``seq_order``
+``bmc`` and ``bmc_drop`` and ``credit_bound`` ``frame`` ended 16 s, 34 s and
+33 s short of the limits later set from it. At a load average near 17 or above
+a task can time out, and ``FORMAL_JOBS=1`` gives each task more of the
+machine. The mutant equivalence proofs (``m21_eq``, ``m25_eq``) keep one eqy
+limit of 1,800 s for the whole proof rather than a limit from their measured
+time.
 
 Harness limits
 ~~~~~~~~~~~~~~
@@ -393,18 +403,31 @@ Protocol models
      - Make target
    * - Murphi models
      - pass, under 5 minutes each
-     - 4 runs pass: ``link_loss`` 33 s, ``link_reset`` 7 s, ``link_window``
-       125 s, ``pipe`` 82 s (73, 13, 429 and 131 s of processor time, 6
-       threads, load averages of 8.8 to 12.1, taken with the limits raised to
-       1,800 s for the measurement). 57 s, 9 s, 245 s and 110 s at load
-       averages of 13 to 16, and ``link_window`` 122 s on a quieter machine.
+     - Fail in the run on the release tree, on two threads (``taskset -c
+       6,7``, ``THREADS=2``) at load averages of 13 to 17: ``link_loss``
+       98 s, ``link_reset`` 14 s and ``pipe`` 171 s pass (64, 10 and 115 s
+       of processor time), and ``link_window`` was stopped at its limit of
+       300 s after 6,840,000 of its 9,857,197 states (227 s of processor
+       time). In earlier runs all 4 passed: ``link_loss`` 33 s,
+       ``link_reset`` 7 s, ``link_window`` 125 s, ``pipe`` 82 s (73, 13, 429
+       and 131 s of processor time, 6 threads, load averages of 8.8 to 12.1,
+       taken with the limits raised to 1,800 s for the measurement), and
+       57 s, 9 s, 245 s and 110 s at load averages of 13 to 16.
      - ``make model``
 
-``make model`` stops each model at 300 s of wall time, the five minutes
-within which a model must run. Wall time grows with the load.
-``link_window`` took 122 s on a quieter machine and 245 s at load averages of
-13 to 16. In a run at lowered priority (nice 10) at a load average of about
-17, ``link_window`` and ``pipe`` were stopped at 301 s and 300 s, so
+``make model`` stops each model at 300 s of wall time, the five minutes within
+which a model must run. Wall time grows with the load and falls with the
+number of threads. The models do not read the RTL, so the splits of
+``bry_protect_rx`` and ``bry_replay`` do not change them, and every run
+explores the same states. On two threads at load averages near 15 the verifier
+got 227 s of the 600 s of processor time that two cores offer in 300 s. At the
+rate of that run (about 30,000 states per second of processor time)
+``link_window`` would need about 330 s of processor time, which two idle cores
+would supply in under 300 s of wall time. This is an estimate, not a
+measurement, and it points to the load rather than the thread count.
+``link_window`` took 122 s on 8 threads on a quieter machine and 245 s at load
+averages of 13 to 16. In a run at lowered priority (nice 10) at a load average
+of about 17, ``link_window`` and ``pipe`` were stopped at 301 s and 300 s, so
 ``make model`` can fail on a loaded machine.
 
 CI run time
