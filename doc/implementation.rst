@@ -430,6 +430,20 @@ capacitance violation.
        global routing, so its repair saw no violation. The second attempt
        repairs setup with a 50 ps margin.
      - ``make pnr UNIT=bry_replay_valid``
+   * - ``bry_replay_send``
+     - Not finished in its first attempt (30% utilization, automatic macro
+       placement, pins two tracks apart, 10% slew and capacitance margin).
+       Placement, the clock tree and global routing passed, and detailed
+       routing was killed for memory at 70% of its first iteration, with
+       3,125 violations, 17.9 GB in the router and 19.0 GB resident, after
+       35 min 52 s. Routability-driven placement ended with a routing
+       overflow estimate of 422, and the hold repair inserted 5,130 buffers
+       at the clock tree step (1,089 endpoints, worst -65.5 ps, on the write
+       holding register beside the eight fakeram7_256x256 macros) and 1,229
+       after global routing, so the 13,201 cells of synthesis grew by half.
+       The second attempt needs a floorplan of its own for the macros, like
+       that of ``bry_unpack_rbuf``.
+     - ``make pnr UNIT=bry_replay_send``
    * - ``bry_unpack_rbuf``
      - Not finished in its first attempt (30% utilization, pins two tracks
        apart, 10% slew and capacitance margin), stopped for time after 1 h
