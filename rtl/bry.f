@@ -49,6 +49,8 @@ rtl/bry_replay_send.sv
 rtl/bry_replay.sv
 rtl/bry_reorder.sv
 rtl/bry_unpack_parse.sv
+rtl/bry_unpack_place_control.sv
+rtl/bry_unpack_place_data.sv
 rtl/bry_unpack_place.sv
 rtl/bry_unpack.sv
 rtl/bry_lsm_counter.sv
