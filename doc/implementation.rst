@@ -178,8 +178,8 @@ are laid out in the parts that it lists, each named as the ``UNIT``.
        ``bry_protect_rx_correct`` (17,133), ``bry_protect_rx_check`` (23,587)
    * - ``bry_unpack``
      - 231,300
-     - ``bry_unpack_parse`` (33,900), ``bry_unpack_place_control`` (4,347),
-       ``bry_unpack_place_data`` (23,289, laid out once for both slices),
+     - ``bry_unpack_parse`` (33,900), ``bry_unpack_place_control`` (4,390),
+       ``bry_unpack_place_data`` (22,977, laid out once for both slices),
        ``bry_unpack_rbuf`` (35,627), ``bry_unpack_wbuf`` (39,620),
        ``bry_unpack_axq`` (31,656), ``bry_unpack_bq`` (4,166)
    * - ``bry_replay``

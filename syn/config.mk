@@ -78,9 +78,9 @@ export PLACE_DENSITY = 0.55
 # (26%) and 147 um (10%).
 BRY_PORT_PINS = bry_axi_mgr:4832 bry_unpack_parse:3872 bry_unpack_place:6698 \
                 bry_protect_rx_syndrome:3078 bry_protect_rx_correct:4056
-# The control part of bry_unpack_place would have 1.10 places per pin and gets
-# 64 um (17%). Its data slices sit at the limit (1.4975 and 1.5002 in the
-# synthesis of the unit), so they get a 95 um die (31%).
+# The control part of bry_unpack_place would have 1.11 places per pin and gets
+# 64 um (17%). Its data slice sits at the limit (1.51 synthesized alone, one
+# slice 1.4975 in the synthesis of the unit), so it gets a 95 um die (32%).
 BRY_PORT_PINS += bry_unpack_place_control:1758 bry_unpack_place_data:2638
 BRY_PIN_UNITS = $(foreach u,$(BRY_PORT_PINS),$(firstword $(subst :, ,$(u))))
 BRY_PINS = $(patsubst $(BRY_UNIT):%,%,$(filter $(BRY_UNIT):%,$(BRY_PORT_PINS)))
