@@ -242,9 +242,12 @@ utilization (30%) unless that leaves fewer than 1.5 two-track places per pin.
 sized from their pins instead, 0.036 um of side per pin.
 
 The 62 register-file tiles of ``bry_reorder`` are placed by
-``syn/bry_reorder_macros.tcl`` as columns in facing pairs. Each pair shares a
+``syn/column_macros.tcl`` as columns in facing pairs. Each pair shares a
 12 um routing channel sized from the tiles' 210 pins per edge, on a 254.4 um
-by 178 um die with the port pins on the top and bottom edges.
+by 178 um die with the port pins on the top and bottom edges. The script also
+places the tiles of ``bry_unpack_rbuf``. It reads the instance pattern, the
+channel width and the tile count of each unit from that unit's settings in
+``syn/config.mk``, where the arithmetic of both floorplans is given.
 
 Placement and global routing repair slew and capacitance with a 10% margin.
 Every unit not yet closed was taken through pin placement with these
@@ -363,7 +366,7 @@ capacitance violation.
        of 30 extra iterations to remove overflow when stopped. The second
        attempt is prepared and not yet run: its 68 tiles are placed as
        column pairs facing 15.92 um channels on a 317.76 um by 178 um die
-       (``syn/bry_unpack_rbuf_macros.tcl``), because the automatic placement
+       (``syn/column_macros.tcl``), because the automatic placement
        had set the two halves of a RAM column 86 um apart on average, so
        their shared write data nets crossed other tiles. Taken through the
        clock tree step alone, routability-driven placement ended with an

@@ -93,16 +93,44 @@ ifeq ($(filter $(BRY_UNIT),$(BRY_PIN_UNITS) bry_reorder bry_unpack_rbuf),)
 export CORE_UTILIZATION = 30
 endif
 
-# Place the 62 tiles of bry_reorder as columns facing 12 um channels
-# (arithmetic in the script), because the automatic placement left
-# horizontal overflow beside its banks. The array is 8 x 28.8 = 230.4 um
-# wide and 4 x 33.6 = 134.4 um tall. A ring of rows 10 um wide at the sides
-# and 20 um above and below holds the port logic, inside a 2 um margin, so
-# the core is 48% utilized (20,832 um2 of cells and tiles).
+# Place the register-file tiles of bry_reorder and bry_unpack_rbuf in columns
+# of facing pairs. A fakeregfile_128x64 tile is 8.36 um by 33.6 um and has its
+# 210 signal pins on its west edge, on M4 at a 0.144 um pitch. The two halves
+# of a RAM column face each other across a channel (the left one mirrored,
+# MY), and the pairs stand back to back, so a channel takes 2 x 210 = 420
+# pins. Each pin turns onto its own vertical track in the channel, on M3 or
+# M5, at 1 / 0.036 + 1 / 0.048 = 48.6 tracks per um, or 36.5 after the 25%
+# that the platform holds back for global routing. A channel therefore needs
+# at least 420 / 36.5 = 11.5 um.
+#
+# Channel p takes columns 2p and 2p + 1 of both banks, in four levels from the
+# bottom: bank 0 column 2p, bank 1 column 2p, bank 0 column 2p + 1, bank 1
+# column 2p + 1. The two tiles of a level share their 64 write data bits, and
+# their read data meets at one multiplexer in the channel. The array is
+# 4 x 33.6 = 134.4 um tall. A ring of rows 10 um wide at the sides and 20 um
+# above and below holds the port logic, inside a 2 um margin.
+ifneq ($(filter $(BRY_UNIT),bry_reorder bry_unpack_rbuf),)
+export MACRO_PLACEMENT_TCL = $(BRY_ROOT)/syn/column_macros.tcl
+# Start the array 21.6 um up rather than 22 um to keep the tile origins on the
+# 0.048 um M4 grid, so that their pins sit on tracks
+export BRY_COLUMN_ORIGIN = 12.0 21.6
+endif
+
+# Lay out bry_reorder in 8 channels, because the automatic placement left
+# horizontal overflow beside its banks. The array is 8 x 28.8 = 230.4 um wide,
+# so the die is 230.4 + 2 x 12 = 254.4 um wide and 21.6 + 134.4 + 22 = 178 um
+# tall. The core is 48% utilized (20,832 um2 of cells and tiles).
 ifeq ($(BRY_UNIT),bry_reorder)
 export DIE_AREA = 0 0 254.4 178
 export CORE_AREA = 2 2 252.4 176
-export MACRO_PLACEMENT_TCL = $(BRY_ROOT)/syn/bry_reorder_macros.tcl
+# Take the bank from u_bank and the half from the g_bank index below it
+export BRY_COLUMN_PATTERN = u_bank([01])\W.*g_bank\\?\[([01])\\?\]\.g_col\\?\[([0-9]+)\\?\]
+# Make the pair pitch of 28.8 um a whole number of M5 tracks, leaving 8 um of
+# rows between the 2 um row halos
+export BRY_COLUMN_CHANNEL = 12.08
+# Count 16 columns in bank 0 and 15 in bank 1, so the top level of channel 7
+# is empty
+export BRY_COLUMN_TILES = 62
 # Keep the 3,117 pins off the sides so that the slot buses run along the
 # channels and never across the columns
 export PLACE_PINS_ARGS += -exclude left:* -exclude right:*
@@ -114,22 +142,30 @@ export PLACE_PINS_ARGS += -exclude left:* -exclude right:*
 export POST_PDN_TCL = $(BRY_ROOT)/syn/supply_check.tcl
 endif
 
-# Place the 68 tiles of bry_unpack_rbuf as columns facing 16 um channels
-# (arithmetic in the script). On the 283 um die of the automatic placement
-# the two halves of a RAM column, which share 64 write data nets and meet at
-# one read multiplexer, stood 86 um apart on average and 200 um at most, so
-# those nets crossed other tiles, where only M5 to M7 are free. The
-# routability-driven placement ended with an overflow estimate of 660. The
-# array is 9 x 32.64 = 293.76 um wide and 4 x 33.6 = 134.4 um tall, inside
-# a ring of rows 10 um wide at the sides and 20 um above and below, and a
-# 2 um margin. The core is 44% utilized (23,923 um2 of cells and tiles
-# before hold repair).
+# Lay out bry_unpack_rbuf in 9 channels. On the 283 um die of the automatic
+# placement the two halves of a RAM column stood 86 um apart on average and
+# 200 um at most, so their shared write data nets crossed other tiles, where
+# only M5 to M7 are free. The routability-driven placement ended with an
+# overflow estimate of 660. The array is 9 x 32.64 = 293.76 um wide, so the
+# die is 293.76 + 2 x 12 = 317.76 um wide and 178 um tall. The core is 44%
+# utilized (23,923 um2 of cells and tiles before hold repair).
 ifeq ($(BRY_UNIT),bry_unpack_rbuf)
 export DIE_AREA = 0 0 317.76 178
 export CORE_AREA = 2 2 315.76 176
-export MACRO_PLACEMENT_TCL = $(BRY_ROOT)/syn/bry_unpack_rbuf_macros.tcl
+# Take the bank from the FIFO index above u_bank and the half from the
+# g_bank index below it
+export BRY_COLUMN_PATTERN = g_bank\\?\[([01])\\?\]\.u_bank\W.*g_bank\\?\[([01])\\?\]\.g_col\\?\[([0-9]+)\\?\]
+# Widen the channel past 11.5 um because the write and read addresses and
+# enables of all 17 columns of a bank also run along it, and the hold buffers
+# of the write data pins sit in it. The pair pitch of 32.64 um is a whole
+# number of M5 tracks and leaves 11.92 um of rows between the row halos.
+export BRY_COLUMN_CHANNEL = 15.92
+# Count 17 columns in each bank, so the top two levels of channel 8 are empty
+export BRY_COLUMN_TILES = 68
 # Keep the 3,124 pins off the sides so that each column meets its 192 port
-# bits at the top or bottom edge, in line with its channel
+# bits at the top or bottom edge, in line with its channel. The four tiles of
+# a column take the same port bits, so the even columns lie next to the bottom
+# edge and the odd ones next to the top.
 export PLACE_PINS_ARGS += -exclude left:* -exclude right:*
 # Stop at the grid step if a supply net misses a tile or a row
 export POST_PDN_TCL = $(BRY_ROOT)/syn/supply_check.tcl

@@ -1,0 +1,79 @@
+# Macro columns
+
+# Read the column settings of the unit
+foreach setting {BRY_COLUMN_PATTERN BRY_COLUMN_CHANNEL BRY_COLUMN_TILES BRY_COLUMN_ORIGIN} {
+  if { ![info exists ::env($setting)] || $::env($setting) eq "" } {
+    error "column macros: $setting is not set for $::env(DESIGN_NAME)"
+  }
+}
+set pattern $::env(BRY_COLUMN_PATTERN)
+set channel $::env(BRY_COLUMN_CHANNEL)
+set tiles $::env(BRY_COLUMN_TILES)
+lassign $::env(BRY_COLUMN_ORIGIN) array_x array_y
+
+# Check the settings before any tile moves
+if { [catch {regexp -about $pattern} about] || [lindex $about 0] != 3 } {
+  error "column macros: BRY_COLUMN_PATTERN needs three groups (bank, half, column)"
+}
+if { ![string is double -strict $channel] || ![string is integer -strict $tiles] } {
+  error "column macros: BRY_COLUMN_CHANNEL '$channel' or BRY_COLUMN_TILES '$tiles' is no number"
+}
+if { [llength $::env(BRY_COLUMN_ORIGIN)] != 2 || ![string is double -strict $array_x] || \
+  ![string is double -strict $array_y] } {
+  error "column macros: BRY_COLUMN_ORIGIN '$::env(BRY_COLUMN_ORIGIN)' is not two numbers"
+}
+set levels 4
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set master ""
+set taken [dict create]
+set placed 0
+
+# Place each tile from its bank, half and column
+foreach inst [$block getInsts] {
+  if { ![[$inst getMaster] isBlock] } {
+    continue
+  }
+  set name [$inst getName]
+  if { ![regexp -- $pattern $name -> bank half column] } {
+    error "column macros: no column for $name"
+  }
+
+  # Take the pitch from the first tile, as every tile must share its outline
+  if { $master eq "" } {
+    set master [[$inst getMaster] getName]
+    set macro_width [expr {double([[$inst getMaster] getWidth]) / $dbu}]
+    set macro_height [expr {double([[$inst getMaster] getHeight]) / $dbu}]
+    set pair_pitch [expr {2 * $macro_width + $channel}]
+  } elseif { [[$inst getMaster] getName] ne $master } {
+    error "column macros: $name is a [[$inst getMaster] getName], the other tiles are $master"
+  }
+  set key "$bank $half $column"
+  if { [dict exists $taken $key] } {
+    error "column macros: $name and [dict get $taken $key] both match bank, half and column $key"
+  }
+  dict set taken $key $name
+
+  set pair [expr {$column / 2}]
+  set level [expr {2 * ($column % 2) + $bank}]
+  set x [expr {$array_x + $pair * $pair_pitch}]
+  if { $half == 0 } {
+    set orient MY
+  } else {
+    set orient R0
+    set x [expr {$x + $macro_width + $channel}]
+  }
+  set y [expr {$array_y + $level * $macro_height}]
+
+  $inst setOrient $orient
+  $inst setLocation [expr {round($x * $dbu)}] [expr {round($y * $dbu)}]
+  $inst setPlacementStatus LOCKED
+  incr placed
+}
+
+# Check that every tile was placed
+puts "column macros: placed $placed $master tiles of $::env(DESIGN_NAME) in $levels levels"
+if { $placed != $tiles } {
+  error "column macros: expected $tiles tiles in $::env(DESIGN_NAME), found $placed"
+}
