@@ -251,9 +251,10 @@ The testbench has these limits:
   may still send an entry up to 40 cycles after a header freed it, and a
   repeat of a flit that only a full resend sent is accepted whenever a full
   resend was due.
-- The end-of-run release check of ``bry_link_order_sva`` compares counts
-  after the drain. Once the receiver alone has cleared, nothing of the
-  sender's session is compared until the sender clears too.
+- The end-of-run release check in the test's drain step compares the
+  counts of ``bry_link_order_sva`` after the drain. Once the receiver alone
+  has cleared, nothing of the sender's session is compared until the sender
+  clears too.
 - No full resend or wasted repeat came up in the error runs of
   ``rand_traffic`` and ``replay_storm``, so those paths of the wire checks
   were exercised only against a planted fault in a scratch copy of the
@@ -277,10 +278,12 @@ Mutants
      - ``make mutants``
    * - Waived mutants
      - proved equivalent by eqy or mcy
-     - M21: 121 of 121 partitions proved (k-induction, 115 at depth 2, 6 at depth 6), 282 s, after the split of ``bry_protect_rx`` into its stages.
-       M25: 133 of 133 proved at depth 2, 472 s. The control rows, which
-       change a valid flag's reset value, are found not equivalent with a
-       trace.
+     - M21: 121 of 121 partitions proved (k-induction, 115 at depth 2, 6 at
+       depth 6), 282 s, after the split of ``bry_protect_rx`` into its
+       stages. M25: 195 of 195 proved at depth 2, 138 s, after the split of
+       ``bry_pack`` into its row decision and two bit slices. The control
+       rows, which change a valid flag's reset value, are found not
+       equivalent with a trace.
      - ``make formal PROOF=m21_eq``, ``PROOF=m25_eq``,
        ``PROOF=m21_control``, ``PROOF=m25_control``
 
