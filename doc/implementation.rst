@@ -431,8 +431,17 @@ capacitance violation.
        The failing path runs from the ``free_index`` port through the valid
        bit it clears and the resend scan to the ``second`` port, with 625
        ps of port budget at each end. The flow estimated +4.1 ps on it after
-       global routing, so its repair saw no violation. The second attempt
-       repairs setup with a 50 ps margin.
+       global routing, so its repair saw no violation.
+
+       Second attempt, the same with setup repaired to a 50 ps margin: pass.
+       Routed (13,951 nets), 0 DRC after 5 detailed-routing iterations (8,855
+       violations after the first), setup WNS +0.6 ps at WC (TNS 0) and
+       +944.7 ps at BC, hold +95.9 ps at WC and +57.9 ps at BC (TNS 0),
+       14,724 cells, no macro, 0 slew and capacitance violations at WC and
+       BC, 30 min in the flow's logs (31 min 47 s wall clock), peak 6.5 GB
+       (6.8 GB resident). The repair brought the flow's estimate after global
+       routing to +53.2 ps, and the extracted parasitics took 52.6 ps of it,
+       so the margin left at WC is thin.
      - ``make pnr UNIT=bry_replay_valid``
    * - ``bry_replay_send``
      - Not finished in its first attempt (30% utilization, automatic macro
