@@ -266,10 +266,15 @@ Settings
 Port pins are placed two tracks apart, except on ``bry_lsm`` and
 ``bry_unpack_bq``, which closed with one track. A die is sized from the
 utilization (30%) unless that leaves fewer than 1.5 two-track places per pin.
-``bry_axi_mgr`` (4,832 pins, 174 um), ``bry_unpack_parse`` (3,872, 140 um)
-``bry_unpack_place`` (6,698, 242 um), ``bry_protect_rx_syndrome`` (3,078,
-111 um) and ``bry_protect_rx_correct`` (4,056, 147 um) get a square die
-sized from their pins instead, 0.036 um of side per pin.
+``bry_axi_mgr`` (4,832 pins, 174 um), ``bry_unpack_parse`` (3,872, 140 um),
+``bry_unpack_place_control`` (1,758, 64 um), ``bry_unpack_place_data``
+(2,638, 95 um), ``bry_protect_rx_syndrome`` (3,078, 111 um) and
+``bry_protect_rx_correct`` (4,056, 147 um) get a square die sized from their
+pins instead, 0.036 um of side per pin. The whole ``bry_unpack_place``
+(6,698, 242 um) keeps its entry, though it is laid out in its parts.
+``bry_replay_valid`` alone repairs setup to a 50 ps margin, because its path
+from ``free_index`` through the resend scan lost 10 ps between the estimate
+after global routing and the extracted parasitics.
 
 The 62 register-file tiles of ``bry_reorder`` are placed by
 ``syn/column_macros.tcl`` as columns in facing pairs. Each pair shares a
@@ -507,11 +512,12 @@ capacitance violation.
 Open layout work
 ~~~~~~~~~~~~~~~~
 
-``bry_lsm``, ``bry_axi_mgr``, ``bry_unpack_bq``, ``bry_unpack_axq``,
-``bry_unpack_parse``, ``bry_axi_sub_axq``, ``bry_axi_sub_wtab``,
-``bry_axi_sub_wstage`` and ``bry_axi_sub_rtab`` pass. ``bry_axi_mgr`` closed
-on its third attempt, the first on its pin-sized die. The other units stand
-as follows:
+Of the 25 layout units, ``bry_lsm``, ``bry_axi_mgr``, ``bry_unpack_bq``,
+``bry_unpack_axq``, ``bry_unpack_parse``, the four parts of ``bry_axi_sub``,
+``bry_protect_rx_syndrome``, ``bry_protect_rx_correct``, ``bry_replay_free``
+and ``bry_replay_valid`` pass. ``bry_axi_mgr`` closed on its third attempt,
+the first on its pin-sized die, and ``bry_replay_valid`` on its second, with
+the setup margin. The other units stand as follows:
 
 - ``bry_protect_tx`` did not close in two attempts. Its best run routed with
   0 DRC and no negative slack at WC and BC, but had 3 slew violations at WC
@@ -528,9 +534,12 @@ as follows:
   floorplan the grid step removes the M2 to M5 vias at three straps (472
   PDN-0195 warnings), and the supply check finds both nets connected to
   every tile and row.
-- ``bry_pack``, the four parts of ``bry_replay``, the three parts of
-  ``bry_protect_rx`` and two other parts of ``bry_unpack`` (``place``,
-  ``wbuf``) have not been laid out.
+- The first attempt at ``bry_replay_send`` ran out of memory in detailed
+  routing, after hold repair had added 6,359 buffers beside its eight
+  macros. It needs a macro floorplan before its second attempt.
+- ``bry_protect_rx_check``, ``bry_replay_entry``, ``bry_unpack_wbuf``, the
+  two parts of ``bry_unpack_place`` and the three parts of ``bry_pack`` have
+  not been laid out.
 
 The settings leave these open points:
 
@@ -542,8 +551,6 @@ The settings leave these open points:
   --synth-stat FILE`` applies it from the synthesis report of a ``make pnr``
   run. The rule's figures are written again in that script, and the wrappers
   themselves are not linted.
-- ``bry_unpack_place`` is 10% utilized on its 242 um die, so its cells may
-  gather far from its pins. It has not yet been routed.
 - On the ``bry_reorder`` floorplan the grid step removes the vias to M2 where
   three VDD straps overlap the start of the channel rows by 0.012 um (708
   PDN-0195 warnings). It places no via where two VSS straps overlap the ends
