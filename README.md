@@ -119,22 +119,25 @@ figure, with its conditions and the runs behind it, is in
 | RTL line and branch coverage | at least 90% each | 99.8% of lines, 97.8% of branches | `make test`, then `make coverage` |
 | Cover points | every point hit | 114 of 115 hit, 1 excluded | `make coverage` |
 | Mutants | every row killed or waived, at most two waived | 28 killed, M21 and M25 waived | `make mutants` |
-| Proofs | the four properties of the requirements | every proof passes, some tasks bounded | `make formal` |
+| Proofs | the four properties of the requirements | every proof passes, some tasks bounded (2,316 s for all five at full depth) | `make formal` |
 | Proofs in CI | every proof of `formal/ci.list` passes within its limits | pass in 2,914 s | `make formal PROOF=formal/ci.list` |
-| Murphi models | pass, under 5 minutes each | 4 runs pass in 7 s to 125 s (245 s under load) | `make model` |
+| Murphi models | pass, under 5 minutes each | 4 runs pass in 7 s to 125 s (245 s under load); in the last run `link_window` was stopped at its 300 s limit on two threads at a load average near 15, a miss | `make model` |
 | CI run time | aims at half an hour | 3,437 s (57 minutes) beside a layout run, a miss | `bash .ci/run` |
 | Synthesis, slow corner (WC), 3.125 ns | no negative slack | worst setup slack +223.0 ps, TNS 0 | `make synth` |
 | Macros | every array over 4,096 bits in a macro | 8 fakeram7_256x256, 206 fakeregfile_128x64, 34 fakeregfile_64x64 | `make synth` |
-| Gate-level bring-up, reads and control outputs from X | pass, every control output known | pass | `make synth`, then `make gls` |
-| Layout at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC | 9 of the 22 layout units pass | `make pnr UNIT=name` for each unit |
+| Gate-level bring-up, reads and control outputs from X | pass, every control output known | pass on the netlist before the splits of `bry_protect_rx`, `bry_replay`, `bry_pack` and `bry_unpack_place`, not yet run on the present netlist | `make synth`, then `make gls` |
+| Layout at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC | 13 of the 25 layout units pass | `make pnr UNIT=name` for each unit |
 
 ## Release status
 
 This is not version 1.0. A release needs every unit's layout to close at 320
-MHz under `make pnr`, and `bry_lsm`, `bry_axi_mgr`, `bry_unpack_bq`,
-`bry_unpack_axq`, `bry_unpack_parse`, `bry_axi_sub_axq`, `bry_axi_sub_wtab`,
-`bry_axi_sub_wstage` and `bry_axi_sub_rtab` close so far. No data corruption
-or hang is known, and every feature is built and tested at the top level.
+MHz under `make pnr`, and 13 of the 25 layout units close so far:
+`bry_lsm`, `bry_axi_mgr`, `bry_unpack_bq`, `bry_unpack_axq`,
+`bry_unpack_parse`, `bry_axi_sub_axq`, `bry_axi_sub_wtab`,
+`bry_axi_sub_wstage`, `bry_axi_sub_rtab`, `bry_protect_rx_syndrome`,
+`bry_protect_rx_correct`, `bry_replay_free` and `bry_replay_valid`. No data
+corruption or hang is known, and every feature is built and tested at the top
+level.
 
 ## Known issues
 
@@ -143,14 +146,15 @@ a feature not yet complete. The linked section describes it in full.
 
 | Item | Reason | Section |
 |---|---|---|
-| Layout | 13 of 22 layout units not closed: `bry_protect_tx` has 3 slew violations, `bry_reorder` and `bry_unpack_rbuf` did not finish routing, 10 not yet run | [Open layout work](doc/implementation.rst#open-layout-work) |
+| Layout | 12 of 25 layout units not closed: `bry_protect_tx` has 3 slew violations, `bry_reorder` and `bry_unpack_rbuf` did not finish routing, `bry_replay_send` ran out of memory in routing, 8 not yet run | [Open layout work](doc/implementation.rst#open-layout-work) |
 | Layout settings | Pin counts are typed into `syn/config.mk`, and the `bry_reorder` power grid drops some vias and has no IR drop analysis | [Open layout work](doc/implementation.rst#open-layout-work) |
 | Hold and slew after synthesis | The netlist is not buffered before placement, so hold at BC is -30.0 ps and the slew and capacitance violations are left to layout | [Synthesis](doc/implementation.rst#synthesis) |
+| Gate-level simulation | `make gls` has not been run on the netlist of the present RTL, after the splits into layout parts | [Gate-level simulation](doc/implementation.rst#gate-level-simulation) |
 | Buffer sizes | 256-flit replay and reorder buffers and 512-beat R and W buffers from 8 KiB macros, against 128 flits and 256 beats in 32 KiB macros, because the smaller sizes missed 97% | [Buffer sizes](doc/implementation.rst#buffer-sizes) |
 | `replay_storm` at depths of 128 | Below 97% at seed 11, and at 3 of 7 seeds with a reorder depth of 128, because flits beyond the reorder buffer are dropped and resent | [Buffer depths of 128](doc/results.rst#buffer-depths-of-128) |
 | CI time | The half-hour aim is missed, because the mutant step alone takes 3,405 s on six cores beside the other steps and a layout run | [CI run time](doc/results.rst#ci-run-time) |
-| Proof time limits | A task can time out at a load average near 17 or above | [Time limits](doc/results.rst#time-limits) |
-| Murphi model time limit | `make model` can stop a model at its 300 s limit on a loaded machine | [Protocol models](doc/results.rst#protocol-models) |
+| Proof time limits | At a load average near 17 a task took up to 4.2 times its processor time against the 3 times that its limit allows, so a task can time out | [Time limits](doc/results.rst#time-limits) |
+| Murphi model time limit | `make model` stopped `link_window` at its 300 s limit on two threads at a load average near 15, and can stop a model on any loaded machine | [Protocol models](doc/results.rst#protocol-models) |
 | `credit_bound`, `resp_bound` proofs | Proved on narrow harnesses, framing to depth 14 only and the response bound to depth 44 | [Harness limits](doc/results.rst#harness-limits) |
 | Mutants M21, M25 | Their equivalence proofs are not run in CI, and eqy starts the unmatched registers undefined | [Mutants](doc/results.rst#mutants) |
 | Register map check | Counter widths are not compared, because the header gives no masks for them | [Regression and coverage](doc/results.rst#regression-and-coverage) |
