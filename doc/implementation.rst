@@ -114,12 +114,13 @@ Gate-level simulation
 from X. It needs about 11 GB of memory.
 
 The figures below were taken on a netlist of the RTL before its send-window
-function, its Verible reformatting and the split of ``bry_protect_rx`` and
-``bry_replay`` into submodules. ``make gls`` has not been run on the netlist
-of the present RTL. The RTLIL that ``syn/elab.ys`` elaborates was compared
-by hand across the first two changes and differed only in source-position
-attributes. Each split was proved equivalent to the unit before it with eqy,
-through the unit's flat-port wrapper.
+function, its Verible reformatting and the splits of ``bry_protect_rx``,
+``bry_replay``, ``bry_pack`` and ``bry_unpack_place`` into submodules. ``make
+gls`` has not been run on the netlist of the present RTL. The RTLIL that
+``syn/elab.ys`` elaborates was compared by hand across the first two changes
+and differed only in source-position attributes. Each split was proved
+equivalent to the unit before it with eqy, through the unit's flat-port
+wrapper.
 
 .. list-table::
    :header-rows: 1
