@@ -758,6 +758,69 @@ cycles.
        ``CNT_RETRAIN`` at 3 and the error counters equal to the channel's
        counts.
 
+.. list-table:: Packing and timer settings tests
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Test
+     - Seeds
+     - Checks
+   * - ``resp_weight``
+     - 1
+     - B reads 16-beat bursts from A's memory while A issues one-beat
+       reads, so A sends R messages and AR requests at once. With
+       ``RESP_WEIGHT`` at 2, 0 and 15 for 2,000 cycles each, the slot stream
+       on A's transmit pins is decoded, and the response messages between
+       two requests are counted. A response that starts in the row of the
+       earlier request is left out, because the AR tag is taken there and the
+       count restarts. The count must equal ``RESP_WEIGHT``, and 1 for 0. A
+       pair is checked only when the R and AR staging of A were seen full
+       (RVALID high and RREADY low on ``m_axi``, ARVALID high and ARREADY low
+       on ``s_axi``) from 64 cycles before the earlier request, because the
+       specification gives no latency from a port to the packer. Each value
+       must have at least 8 checked pairs.
+   * - ``credit_gate``
+     - 1
+     - B's ``s_axi`` holds RREADY low while B reads 16-beat bursts from A.
+       A's R credits in use are bounded from the wire, as the R beats that A
+       has sent less the R ``credit_cnt`` that B had sent one channel delay
+       earlier, and must never exceed 512. When A stops sending R, between
+       509 and 512 must be in use, so A stopped with fewer credits than a
+       4-beat message needs. B then takes 40 single beats while A's R
+       staging is full, and every R message that A sends must carry 4 beats.
+       The traffic is then released and checked against the model.
+   * - ``nak_holdoff``
+     - 1
+     - A DATA flit from B and its first resend are spoiled, once with B's
+       ``NAK_HOLDOFF`` at 600 and once at 100, below the ack loop. On B's
+       transmit pins, two resends of the flit must be at least
+       ``NAK_HOLDOFF`` - 1 cycles apart, and the resend that the repeated NAK
+       calls for must follow within ``NAK_HOLDOFF`` + 6 (a flit slot for the
+       flit to leave the run, a header period and a flit slot). At 600 the
+       flit is resent exactly twice. At 100 it is resent three or four times,
+       because NAKs still on their way act again once the flit has left the
+       run, so ``check_repeats`` is off for that part. The flit is delivered
+       within 216 + ``NAK_HOLDOFF`` + 2 cycles.
+   * - ``train_timeout``
+     - 1
+     - The PHY of A drops ``phy_train_done`` and holds training with
+       ``TRAIN_TIMEOUT`` at 1,200, and 500 is written 100 cycles after
+       ``phy_train_req`` rose. ``CNT_RETRAIN`` must count the first timeout
+       1,200 and the second 500 cycles later, each within 16 cycles. With
+       ``TRAIN_TIMEOUT`` at 1, 0 and 2 the drop then fails A through three
+       timeouts, with ``CNT_RETRAIN`` at 4 and ``CNT_LINK_FAIL`` at 1, and the
+       time from the rise of ``phy_train_req`` to its fall must be the same
+       for 0 and 1 and three cycles longer for 2.
+   * - ``silence_timeout``
+     - 1
+     - With A's ``SILENCE_TIMEOUT`` at 1,000 the B to A channel drops every
+       flit, and 300 is written 50 cycles after the last lane word reached
+       A. ``phy_train_req`` must rise 1,000 to 1,032 cycles after that lane
+       word, and the link must recover with one retrain. On a running link a
+       good flit arrives every second cycle, so a setting of 1 must start a
+       retrain, and 0 must give the same retrains and the same FAILED state
+       within 2,000 cycles.
+
 Coverage
 --------
 

@@ -973,6 +973,17 @@ def gen_err_cnt_same_cycle(model, rng):
                    full_beats(rng, 1))
 
 
+def gen_resp_weight(model, rng):
+    """16-beat reads from B and one-beat reads from A, so that A sends R
+    messages and AR requests at once."""
+    for index in range(600):
+        model.sides["b"].read(index % 16, 0x0000_1000_0000 + index * 2048, 15,
+                              7, INCR)
+    for index in range(700):
+        model.sides["a"].read(16 + index % 16, 0x0000_2000_0000 + index * 128,
+                              0, 7, INCR)
+
+
 GENERATORS = {
     "rd_stream": gen_rd_stream,
     "replay_storm": gen_rd_stream,
@@ -1046,6 +1057,13 @@ GENERATORS.update({
     "apb_clear": gen_none,
     "wire_format": gen_rand_traffic,
     "zero_settings": gen_none,
+})
+GENERATORS.update({
+    "resp_weight": gen_resp_weight,
+    "credit_gate": gen_loss_ab,
+    "nak_holdoff": gen_loss_stream,
+    "train_timeout": gen_none,
+    "silence_timeout": gen_none,
 })
 
 

@@ -706,6 +706,7 @@ module bry_tb_top #(
   `include "bry_tests_proto.svh"
   `include "bry_tests_model.svh"
   `include "bry_tests_audit.svh"
+  `include "bry_tests_settings.svh"
   `include "bry_tests.svh"
 
 endmodule
