@@ -768,12 +768,12 @@ cycles.
    * - ``resp_weight``
      - 1
      - B reads 16-beat bursts from A's memory while A issues one-beat
-       reads, so A sends R messages and AR requests at once. With
-       ``RESP_WEIGHT`` at 2, 0 and 15 for 2,000 cycles each, the slot stream
-       on A's transmit pins is decoded, and the response messages between
-       two requests are counted. A response that starts in the row of the
-       earlier request is left out, because the AR tag is taken there and the
-       count restarts. The count must equal ``RESP_WEIGHT``, and 1 for 0. A
+       reads, so A sends R messages and AR requests at once. ``RESP_WEIGHT``
+       is set to 2, 0 and 15 in turn, and after 300 cycles to settle, the
+       slot stream on A's transmit pins is decoded for 2,000 cycles and the
+       response messages between two requests are counted. A response that
+       starts in the row of the earlier request is left out, because the AR
+       tag is taken there and the count restarts. The count must equal ``RESP_WEIGHT``, and 1 for 0. A
        pair is checked only when the R and AR staging of A were seen full
        (RVALID high and RREADY low on ``m_axi``, ARVALID high and ARREADY low
        on ``s_axi``) from 64 cycles before the earlier request, because the
