@@ -773,12 +773,12 @@ cycles.
        slot stream on A's transmit pins is decoded for 2,000 cycles and the
        response messages between two requests are counted. A response that
        starts in the row of the earlier request is left out, because the AR
-       tag is taken there and the count restarts. The count must equal ``RESP_WEIGHT``, and 1 for 0. A
-       pair is checked only when the R and AR staging of A were seen full
-       (RVALID high and RREADY low on ``m_axi``, ARVALID high and ARREADY low
-       on ``s_axi``) from 64 cycles before the earlier request, because the
-       specification gives no latency from a port to the packer. Each value
-       must have at least 8 checked pairs.
+       tag is taken there and the count restarts. The count must equal
+       ``RESP_WEIGHT``, and 1 for 0. A pair is checked only when the R and AR
+       staging of A were seen full (RVALID high and RREADY low on ``m_axi``,
+       ARVALID high and ARREADY low on ``s_axi``) from 64 cycles before the
+       earlier request, because the specification gives no latency from a
+       port to the packer. Each value must have at least 8 checked pairs.
    * - ``credit_gate``
      - 1
      - B's ``s_axi`` holds RREADY low while B reads 16-beat bursts from A.
