@@ -463,6 +463,16 @@ capacitance violation.
        The second attempt needs a floorplan of its own for the macros, like
        that of ``bry_unpack_rbuf``.
      - ``make pnr UNIT=bry_replay_send``
+   * - ``bry_pack_select``
+     - Pass with the present settings (30% utilization, pins two tracks
+       apart, 10% slew and capacitance margin): routed (4,946 nets), 0 DRC
+       after 4 detailed-routing iterations (1,279 violations after the
+       first), setup WNS +346.6 ps at WC (TNS 0) and +1,132.9 ps at BC, hold
+       +11.1 ps at WC and +16.7 ps at BC (TNS 0), 5,028 cells with 160 hold
+       buffers, no macro, 0 slew and capacitance violations at WC and BC, 9
+       min in the flow's logs (10 min 21 s wall clock), peak 3.1 GB (3.3 GB
+       resident).
+     - ``make pnr UNIT=bry_pack_select``
    * - ``bry_unpack_rbuf``
      - Not finished in its first attempt (30% utilization, pins two tracks
        apart, 10% slew and capacitance margin), stopped for time after 1 h
@@ -515,10 +525,10 @@ Open layout work
 
 Of the 25 layout units, ``bry_lsm``, ``bry_axi_mgr``, ``bry_unpack_bq``,
 ``bry_unpack_axq``, ``bry_unpack_parse``, the four parts of ``bry_axi_sub``,
-``bry_protect_rx_syndrome``, ``bry_protect_rx_correct``, ``bry_replay_free``
-and ``bry_replay_valid`` pass. ``bry_axi_mgr`` closed on its third attempt,
-the first on its pin-sized die, and ``bry_replay_valid`` on its second, with
-the setup margin. The other units stand as follows:
+``bry_protect_rx_syndrome``, ``bry_protect_rx_correct``, ``bry_replay_free``,
+``bry_replay_valid`` and ``bry_pack_select`` pass. ``bry_axi_mgr`` closed on
+its third attempt, the first on its pin-sized die, and ``bry_replay_valid`` on
+its second, with the setup margin. The other units stand as follows:
 
 - ``bry_protect_tx`` did not close in two attempts. Its best run routed with
   0 DRC and no negative slack at WC and BC, but had 3 slew violations at WC
@@ -539,8 +549,8 @@ the setup margin. The other units stand as follows:
   routing, after hold repair had added 6,359 buffers beside its eight
   macros. It needs a macro floorplan before its second attempt.
 - ``bry_protect_rx_check``, ``bry_replay_entry``, ``bry_unpack_wbuf``, the
-  two parts of ``bry_unpack_place`` and the three parts of ``bry_pack`` have
-  not been laid out.
+  two parts of ``bry_unpack_place`` and the two bit slices of ``bry_pack``
+  have not been laid out.
 
 The settings leave these open points:
 

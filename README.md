@@ -126,16 +126,16 @@ figure, with its conditions and the runs behind it, is in
 | Synthesis, slow corner (WC), 3.125 ns | no negative slack | worst setup slack +223.0 ps, TNS 0 | `make synth` |
 | Macros | every array over 4,096 bits in a macro | 8 fakeram7_256x256, 206 fakeregfile_128x64, 34 fakeregfile_64x64 | `make synth` |
 | Gate-level bring-up, reads and control outputs from X | pass, every control output known | pass on the netlist before the splits of `bry_protect_rx`, `bry_replay`, `bry_pack` and `bry_unpack_place`, not yet run on the present netlist | `make synth`, then `make gls` |
-| Layout at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC | 13 of the 25 layout units pass | `make pnr UNIT=name` for each unit |
+| Layout at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC | 14 of the 25 layout units pass | `make pnr UNIT=name` for each unit |
 
 ## Release status
 
 This is not version 1.0. A release needs every unit's layout to close at 320
-MHz under `make pnr`, and 13 of the 25 layout units close so far:
-`bry_lsm`, `bry_axi_mgr`, `bry_unpack_bq`, `bry_unpack_axq`,
-`bry_unpack_parse`, `bry_axi_sub_axq`, `bry_axi_sub_wtab`,
-`bry_axi_sub_wstage`, `bry_axi_sub_rtab`, `bry_protect_rx_syndrome`,
-`bry_protect_rx_correct`, `bry_replay_free` and `bry_replay_valid`. No data
+MHz under `make pnr`, and 14 of the 25 layout units close so far: `bry_lsm`,
+`bry_axi_mgr`, `bry_unpack_bq`, `bry_unpack_axq`, `bry_unpack_parse`,
+`bry_axi_sub_axq`, `bry_axi_sub_wtab`, `bry_axi_sub_wstage`,
+`bry_axi_sub_rtab`, `bry_protect_rx_syndrome`, `bry_protect_rx_correct`,
+`bry_replay_free`, `bry_replay_valid` and `bry_pack_select`. No data
 corruption or hang is known, and every feature is built and tested at the top
 level.
 
@@ -146,7 +146,7 @@ a feature not yet complete. The linked section describes it in full.
 
 | Item | Reason | Section |
 |---|---|---|
-| Layout | 12 of 25 layout units not closed: `bry_protect_tx` has 3 slew violations, `bry_reorder` and `bry_unpack_rbuf` did not finish routing, `bry_replay_send` ran out of memory in routing, 8 not yet run | [Open layout work](doc/implementation.rst#open-layout-work) |
+| Layout | 11 of 25 layout units not closed: `bry_protect_tx` has 3 slew violations, `bry_reorder` and `bry_unpack_rbuf` did not finish routing, `bry_replay_send` ran out of memory in routing, 7 not yet run | [Open layout work](doc/implementation.rst#open-layout-work) |
 | Layout settings | Pin counts are typed into `syn/config.mk`, and the `bry_reorder` power grid drops some vias and has no IR drop analysis | [Open layout work](doc/implementation.rst#open-layout-work) |
 | Hold and slew after synthesis | The netlist is not buffered before placement, so hold at BC is -30.0 ps and the slew and capacitance violations are left to layout | [Synthesis](doc/implementation.rst#synthesis) |
 | Gate-level simulation | `make gls` has not been run on the netlist of the present RTL, after the splits into layout parts | [Gate-level simulation](doc/implementation.rst#gate-level-simulation) |
