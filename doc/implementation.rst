@@ -24,13 +24,14 @@ times it with OpenSTA.
      - Make target
    * - Synthesis, slow corner (WC), 3.125 ns
      - no negative slack
-     - Worst setup slack +223.0 ps (W staging macro enable in
-       ``bry_axi_sub``, from the R staging read pointer of ``bry_axi_mgr``
-       through ``bry_pack``), TNS 0. Per unit: ``bry_axi_mgr`` +362.4 ps,
-       ``bry_replay`` +478.5 ps, ``bry_pack`` +1,078.9 ps, ``bry_reorder``
-       +1,173.0 ps, ``bry_unpack`` +1,318.3 ps, ports +1,406.2 ps,
-       ``bry_lsm`` +1,907.6 ps, ``bry_protect`` +2,166.5 ps. 16 min 39 s
-       wall clock on two cores, peak 2.3 GB resident.
+     - Worst setup slack +563.8 ps (the resend scan result
+       ``scan_found2_q`` of ``bry_replay``, from its cumulative ack
+       register), TNS 0. Per unit: ``bry_replay`` +563.8 ps, ``bry_axi_sub``
+       +641.1 ps (W staging macro enable), ``bry_axi_mgr`` +659.4 ps,
+       ``bry_reorder`` +1,119.9 ps, ``bry_pack`` +1,257.0 ps, ports
+       +1,300.9 ps, ``bry_unpack`` +1,318.4 ps, ``bry_lsm`` +1,998.4 ps,
+       ``bry_protect`` +2,154.9 ps. 18 min 48 s wall clock on two cores,
+       peak 2.3 GB resident.
      - ``make synth``
    * - Hold at the fast corner (BC), before buffering
      - checked
@@ -38,15 +39,15 @@ times it with OpenSTA.
        ``s_axi_wdata`` and ``s_axi_wstrb`` into staging macro write pins
        (2,176 endpoints: 1,024 in the R staging of ``bry_axi_mgr``, 1,152 in
        the W staging of ``bry_axi_sub``), left to the hold repair of layout.
-       Every other path +1.48 ps or more (``bry_reorder`` bank write data),
-       the other units +21.1 ps or more. 382 slew and 95 capacitance
+       Every other path +1.70 ps or more (``bry_reorder`` bank write data),
+       the other units +21.1 ps or more. 402 slew and 94 capacitance
        violations before buffering.
      - ``make synth``. The endpoint count and the other paths are from
        ``syn/hold_endpoints.tcl``, run by hand in OpenSTA on the same
        netlist at BC.
    * - Cells and area after synthesis
      - none stated
-     - 576,438 cells, 164,510.7 um^2
+     - 565,393 cells, 164,461.1 um^2
      - ``make synth``
    * - Macros
      - every array over 4,096 bits in a macro
@@ -75,12 +76,12 @@ times it with OpenSTA.
        ``_entry``, ``_free``, ``_send``), then ``syn/sta.tcl`` run by hand at
        WC and BC
 
-The netlist is not buffered before placement. It therefore has 382 slew and
-95 capacitance violations, and hold at the fast corner is negative (-30 ps)
-on paths from input ports into macro write pins. Both are left to layout. In
-the ``bry_axi_mgr`` layout the flow inserted 1,555 hold buffers and estimated
-+30.7 ps of hold slack after global route, but that run did not finish.
-``make synth`` took 16 min 39 s on two cores beside other builds.
+The netlist is not buffered before placement. It therefore has 402 slew and
+94 capacitance violations, and hold at the fast corner is negative (-30 ps)
+on paths from input ports into macro write pins. Both are left to layout,
+where each unit's run repairs them (see `Layout results`_). ``make synth``
+took 18 min 48 s on two cores beside a layout run and a CI run, on the RTL
+after the splits of ``bry_pack`` and ``bry_unpack_place``.
 
 Buffer sizes
 ------------
