@@ -123,7 +123,7 @@ figure, with its conditions and the runs behind it, is in
 | Proofs in CI | every proof of `formal/ci.list` passes within its limits | pass in 2,914 s | `make formal PROOF=formal/ci.list` |
 | Murphi models | pass, under 5 minutes each | 4 runs pass in 7 s to 125 s (245 s under load); in the last run `link_window` was stopped at its 300 s limit on two threads at a load average near 15, a miss | `make model` |
 | CI run time | aims at half an hour | 3,437 s (57 minutes) beside a layout run, a miss | `bash .ci/run` |
-| Synthesis, slow corner (WC), 3.125 ns | no negative slack | worst setup slack +223.0 ps, TNS 0 | `make synth` |
+| Synthesis, slow corner (WC), 3.125 ns | no negative slack | worst setup slack +563.8 ps, TNS 0 | `make synth` |
 | Macros | every array over 4,096 bits in a macro | 8 fakeram7_256x256, 206 fakeregfile_128x64, 34 fakeregfile_64x64 | `make synth` |
 | Gate-level bring-up, reads and control outputs from X | pass, every control output known | pass on the netlist before the splits of `bry_protect_rx`, `bry_replay`, `bry_pack` and `bry_unpack_place`, not yet run on the present netlist | `make synth`, then `make gls` |
 | Layout at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC | 14 of the 25 layout units pass | `make pnr UNIT=name` for each unit |
