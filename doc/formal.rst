@@ -76,7 +76,11 @@ time, under ``taskset -c 5-7``) on the RTL after the split of
 ``bry_protect_rx`` into three stages and of ``bry_replay`` into four parts.
 The sequencing, credit and response harnesses hold the split ``bry_replay``,
 and ``seq_order`` reads its entry map, free list and replay RAM by
-hierarchical reference. The machine (8 cores) was shared with two layout runs
+hierarchical reference. ``bry_pack`` and ``bry_unpack_place`` were split
+after this run. On the present RTL, ``credit_bound`` and ``resp_bound`` at
+their full depths passed in the CI proof step (``resp_bound`` bmc 376 s) and,
+for the framing tasks of ``credit_bound``, in ``make formal
+PROOF=credit_bound`` run alone (framing 198 s). The machine (8 cores) was shared with two layout runs
 and with other simulator builds on the same cores. The load is the
 one-minute load average when the task ended. Sampled every 30 s, it lay
 between 11 and 19 during the run. The run took 2,316 s (39 minutes) with

@@ -215,12 +215,12 @@ Regression and coverage
      - Make target
    * - Regression
      - every test passes
-     - 75 of 75 runs pass (3 unit testbenches, 71 top-level runs, the
+     - 86 of 86 runs pass (3 unit testbenches, 82 top-level runs, the
        register map check) in ``.ci/run``
      - ``make test``
    * - RTL line and branch coverage
      - at least 90% each
-     - 99.8% of lines (1,543 of 1,546), 97.8% of branches (1,390 of 1,421)
+     - 99.8% of lines (1,571 of 1,574), 97.9% of branches (1,452 of 1,483)
      - ``make test``, then ``make coverage``
    * - Cover points
      - every point hit
@@ -232,7 +232,7 @@ Regression and coverage
      - ``bry_link_resp_sva`` in every direction: longest wait for a response
        172 cycles against N = 2 x (31 + C) = 410 (``rand_traffic`` seed 5
        with errors), 624 against 1,436 in ``reset_quiet``, measured when the
-       regression had 55 runs. The checker is bound in all 71 top-level runs
+       regression had 55 runs. The checker is bound in all 82 top-level runs
        of the present list, which pass.
      - ``make test``
 
@@ -345,8 +345,16 @@ Proofs
      - ``make formal PROOF=resp_bound``
    * - Proofs in CI
      - every proof of ``formal/ci.list`` passes within its limits
-     - Pass in ``.ci/run`` on six cores (``taskset -c 0-5``) on the present
-       tree in 2,914 s beside the mutants, the regression and a layout run,
+     - On the present tree, in ``.ci/run`` on six cores (``taskset -c 0-5``)
+       beside the mutants, the regression, a synthesis run and a layout run,
+       every proof passed except the framing tasks of ``credit_bound``,
+       whose file list lacked ``bry_unpack`` after the split of
+       ``bry_unpack_place`` (2,802 s, longest task ``resp_bound`` bmc 376 s
+       against 1,020 s). With the file list mended, ``make formal
+       PROOF=credit_bound`` passed alone on two cores (framing 198 s, its
+       cover 82 s). Pass in ``.ci/run`` on the tree before the splits of
+       ``bry_pack`` and ``bry_unpack_place`` in 2,914 s beside the mutants,
+       the regression and a layout run,
        longest task ``resp_bound`` bmc 578 s against 1,020 s (2,397 s and
        415 s, and 1,815 s and 412 s, on earlier trees). Pass in two runs of
        the step alone in a six-slot job pool, 1,133 s and 922 s at load
@@ -446,8 +454,11 @@ CI run time
      - Make target
    * - CI run time
      - aims at half an hour
-     - 3,437 s (57 minutes) held to six cores beside a layout run, on the
-       present tree. 2,920 s (49 minutes) on an earlier tree beside a layout
+     - 3,546 s (59 minutes) held to six cores beside a layout run and a
+       synthesis run, on the present tree before the file list of the
+       credit proof was mended, with six of seven steps passing (see Proofs
+       in CI). 3,437 s (57 minutes) on the tree before the splits of
+       ``bry_pack`` and ``bry_unpack_place``. 2,920 s (49 minutes) on an earlier tree beside a layout
        run and a regression run. 4,299 s (72 minutes) held to two
        cores beside a layout run, before the present unit testbench limits,
        testbench checks and lint checks. Both on a clean clone with an empty
@@ -456,10 +467,11 @@ CI run time
 
 ``.ci/run`` aims at half an hour and takes longer. On a clean clone of the
 present tree with an empty HOME, held to six cores (``taskset -c 0-5``)
-beside a layout run, it passed in 3,437 s (57 minutes). The simulators took
-2,160 s, then the regression 1,261 s, with the mutants (3,405 s) and the
-proofs (2,914 s) beside them. The machine was loaded to about 19 while the
-simulators were built. An earlier tree took 2,920 s beside a layout run and
+beside a layout run and a synthesis run, it took 3,546 s (59 minutes). The
+simulators took 2,211 s, then the regression 808 s, with the mutants (3,518
+s) and the proofs (2,774 s) beside them. The machine was loaded to about 20
+while the simulators were built. The tree before the splits of ``bry_pack``
+and ``bry_unpack_place`` passed in 3,437 s beside a layout run. An earlier tree took 2,920 s beside a layout run and
 a regression run, and one before it 2,495 s beside a two-core CI run and a
 layout run.
 

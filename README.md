@@ -115,14 +115,14 @@ figure, with its conditions and the runs behind it, is in
 | In-order release delay of one lost flit | at most 192 + 24 = 216 cycles | 210 cycles | `make test TEST=lost_flit SEED=1` |
 | Corrupted resend, recovery | at most 216 + `NAK_HOLDOFF` + 2 = 474 cycles | 466 cycles | `make test TEST=resend_corrupt SEED=1` |
 | Ack loop | 192 cycles modeled | 191 cycles | `make test TEST=rd_stream SEED=3` |
-| Regression | every test passes | 75 of 75 runs pass | `make test` |
-| RTL line and branch coverage | at least 90% each | 99.8% of lines, 97.8% of branches | `make test`, then `make coverage` |
+| Regression | every test passes | 86 of 86 runs pass | `make test` |
+| RTL line and branch coverage | at least 90% each | 99.8% of lines, 97.9% of branches | `make test`, then `make coverage` |
 | Cover points | every point hit | 114 of 115 hit, 1 excluded | `make coverage` |
 | Mutants | every row killed or waived, at most two waived | 28 killed, M21 and M25 waived | `make mutants` |
 | Proofs | the four properties of the requirements | every proof passes, some tasks bounded (2,316 s for all five at full depth) | `make formal` |
-| Proofs in CI | every proof of `formal/ci.list` passes within its limits | pass in 2,914 s | `make formal PROOF=formal/ci.list` |
+| Proofs in CI | every proof of `formal/ci.list` passes within its limits | pass in 2,914 s before the last splits; on the present tree every proof passes, `credit_bound` run alone after its file list was mended | `make formal PROOF=formal/ci.list` |
 | Murphi models | pass, under 5 minutes each | 4 runs pass in 7 s to 125 s (245 s under load); in the last run `link_window` was stopped at its 300 s limit on two threads at a load average near 15, a miss | `make model` |
-| CI run time | aims at half an hour | 3,437 s (57 minutes) beside a layout run, a miss | `bash .ci/run` |
+| CI run time | aims at half an hour | 3,546 s (59 minutes) beside a layout run and a synthesis run, a miss | `bash .ci/run` |
 | Synthesis, slow corner (WC), 3.125 ns | no negative slack | worst setup slack +563.8 ps, TNS 0 | `make synth` |
 | Macros | every array over 4,096 bits in a macro | 8 fakeram7_256x256, 206 fakeregfile_128x64, 34 fakeregfile_64x64 | `make synth` |
 | Gate-level bring-up, reads and control outputs from X | pass, every control output known | pass on the netlist before the splits of `bry_protect_rx`, `bry_replay`, `bry_pack` and `bry_unpack_place`, not yet run on the present netlist | `make synth`, then `make gls` |
@@ -152,7 +152,7 @@ a feature not yet complete. The linked section describes it in full.
 | Gate-level simulation | `make gls` has not been run on the netlist of the present RTL, after the splits into layout parts | [Gate-level simulation](doc/implementation.rst#gate-level-simulation) |
 | Buffer sizes | 256-flit replay and reorder buffers and 512-beat R and W buffers from 8 KiB macros, against 128 flits and 256 beats in 32 KiB macros, because the smaller sizes missed 97% | [Buffer sizes](doc/implementation.rst#buffer-sizes) |
 | `replay_storm` at depths of 128 | Below 97% at seed 11, and at 3 of 7 seeds with a reorder depth of 128, because flits beyond the reorder buffer are dropped and resent | [Buffer depths of 128](doc/results.rst#buffer-depths-of-128) |
-| CI time | The half-hour aim is missed, because the mutant step alone takes 3,405 s on six cores beside the other steps and a layout run | [CI run time](doc/results.rst#ci-run-time) |
+| CI time | The half-hour aim is missed, because the mutant step alone takes 3,518 s on six cores beside the other steps and a layout run | [CI run time](doc/results.rst#ci-run-time) |
 | Proof time limits | At a load average near 17 a task took up to 4.2 times its processor time against the 3 times that its limit allows, so a task can time out | [Time limits](doc/results.rst#time-limits) |
 | Murphi model time limit | `make model` stopped `link_window` at its 300 s limit on two threads at a load average near 15, and can stop a model on any loaded machine | [Protocol models](doc/results.rst#protocol-models) |
 | `credit_bound`, `resp_bound` proofs | Proved on narrow harnesses, framing to depth 14 only and the response bound to depth 44 | [Harness limits](doc/results.rst#harness-limits) |
