@@ -414,12 +414,13 @@ Protocol models
      - Make target
    * - Murphi models
      - pass, under 5 minutes each
-     - Fail in the run on the release tree, on two threads (``taskset -c
-       6,7``, ``THREADS=2``) at load averages of 13 to 17: ``link_loss``
-       98 s, ``link_reset`` 14 s and ``pipe`` 171 s pass (64, 10 and 115 s
-       of processor time), and ``link_window`` was stopped at its limit of
-       300 s after 6,840,000 of its 9,857,197 states (227 s of processor
-       time). In earlier runs all 4 passed: ``link_loss`` 33 s,
+     - Pass on the present tree, on two threads (``taskset -c 6,7``,
+       ``THREADS=2``) at load averages of 5.8 to 6.9: ``link_loss`` 42 s,
+       ``link_reset`` 7 s, ``link_window`` 179 s and ``pipe`` 89 s (62, 11,
+       358 and 119 s of processor time). An earlier run on two threads at
+       load averages of 13 to 17 failed: ``link_window`` was stopped at its
+       limit of 300 s after 6,840,000 of its 9,857,197 states (227 s of
+       processor time). In earlier runs all 4 passed: ``link_loss`` 33 s,
        ``link_reset`` 7 s, ``link_window`` 125 s, ``pipe`` 82 s (73, 13, 429
        and 131 s of processor time, 6 threads, load averages of 8.8 to 12.1,
        taken with the limits raised to 1,800 s for the measurement), and
@@ -428,18 +429,15 @@ Protocol models
 
 ``make model`` stops each model at 300 s of wall time, the five minutes within
 which a model must run. Wall time grows with the load and falls with the
-number of threads. The models do not read the RTL, so the splits of
-``bry_protect_rx`` and ``bry_replay`` do not change them, and every run
-explores the same states. On two threads at load averages near 15 the verifier
-got 227 s of the 600 s of processor time that two cores offer in 300 s. At the
-rate of that run (about 30,000 states per second of processor time)
-``link_window`` would need about 330 s of processor time, which two idle cores
-would supply in under 300 s of wall time. This is an estimate, not a
-measurement, and it points to the load rather than the thread count.
-``link_window`` took 122 s on 8 threads on a quieter machine and 245 s at load
-averages of 13 to 16. In a run at lowered priority (nice 10) at a load average
-of about 17, ``link_window`` and ``pipe`` were stopped at 301 s and 300 s, so
-``make model`` can fail on a loaded machine.
+number of threads. The models do not read the RTL, so the splits into layout
+parts do not change them, and every run explores the same states.
+``link_window`` needs about 360 s of processor time, so on two threads it
+passed in 179 s at a load average near 6 and was stopped at 300 s at a load
+average near 15, when it got 227 s of the 600 s that two cores offer. It took
+122 s on 8 threads on a quieter machine and 245 s at load averages of 13 to
+16. In a run at lowered priority (nice 10) at a load average of about 17,
+``link_window`` and ``pipe`` were stopped at 301 s and 300 s, so ``make
+model`` can fail on a loaded machine.
 
 CI run time
 -----------

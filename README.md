@@ -121,7 +121,7 @@ figure, with its conditions and the runs behind it, is in
 | Mutants | every row killed or waived, at most two waived | 28 killed, M21 and M25 waived | `make mutants` |
 | Proofs | the four properties of the requirements | every proof passes, some tasks bounded (2,316 s for all five at full depth) | `make formal` |
 | Proofs in CI | every proof of `formal/ci.list` passes within its limits | pass in 2,914 s before the last splits; on the present tree every proof passes, `credit_bound` run alone after its file list was mended | `make formal PROOF=formal/ci.list` |
-| Murphi models | pass, under 5 minutes each | 4 runs pass in 7 s to 125 s (245 s under load); in the last run `link_window` was stopped at its 300 s limit on two threads at a load average near 15, a miss | `make model` |
+| Murphi models | pass, under 5 minutes each | 4 runs pass in 7 s to 179 s on two threads; `link_window` was stopped at its 300 s limit in one earlier run at a load average near 15 | `make model` |
 | CI run time | aims at half an hour | 3,546 s (59 minutes) beside a layout run and a synthesis run, a miss | `bash .ci/run` |
 | Synthesis, slow corner (WC), 3.125 ns | no negative slack | worst setup slack +563.8 ps, TNS 0 | `make synth` |
 | Macros | every array over 4,096 bits in a macro | 8 fakeram7_256x256, 206 fakeregfile_128x64, 34 fakeregfile_64x64 | `make synth` |
@@ -154,7 +154,7 @@ a feature not yet complete. The linked section describes it in full.
 | `replay_storm` at depths of 128 | Below 97% at seed 11, and at 3 of 7 seeds with a reorder depth of 128, because flits beyond the reorder buffer are dropped and resent | [Buffer depths of 128](doc/results.rst#buffer-depths-of-128) |
 | CI time | The half-hour aim is missed, because the mutant step alone takes 3,518 s on six cores beside the other steps and a layout run | [CI run time](doc/results.rst#ci-run-time) |
 | Proof time limits | At a load average near 17 a task took up to 4.2 times its processor time against the 3 times that its limit allows, so a task can time out | [Time limits](doc/results.rst#time-limits) |
-| Murphi model time limit | `make model` stopped `link_window` at its 300 s limit on two threads at a load average near 15, and can stop a model on any loaded machine | [Protocol models](doc/results.rst#protocol-models) |
+| Murphi model time limit | `make model` stopped `link_window` at its 300 s limit on two threads at a load average near 15 (179 s at a load near 6), so it can stop a model on a loaded machine | [Protocol models](doc/results.rst#protocol-models) |
 | `credit_bound`, `resp_bound` proofs | Proved on narrow harnesses, framing to depth 14 only and the response bound to depth 44 | [Harness limits](doc/results.rst#harness-limits) |
 | Mutants M21, M25 | Their equivalence proofs are not run in CI, and eqy starts the unmatched registers undefined | [Mutants](doc/results.rst#mutants) |
 | Register map check | Counter widths are not compared, because the header gives no masks for them | [Regression and coverage](doc/results.rst#regression-and-coverage) |
