@@ -216,7 +216,11 @@ Regression and coverage
    * - Regression
      - every test passes
      - 86 of 86 runs pass (3 unit testbenches, 82 top-level runs, the
-       register map check) in ``.ci/run``
+       register map check) in ``.ci/run``, on the tree before the five
+       packing and timer settings tests. Those five pass when run alone
+       (``make test TEST=resp_weight``, ``credit_gate``, ``nak_holdoff``,
+       ``train_timeout``, ``silence_timeout``), as does ``rand_traffic`` on
+       the same simulator.
      - ``make test``
    * - RTL line and branch coverage
      - at least 90% each
