@@ -236,7 +236,7 @@ Regression and coverage
      - ``bry_link_resp_sva`` in every direction: longest wait for a response
        172 cycles against N = 2 x (31 + C) = 410 (``rand_traffic`` seed 5
        with errors), 624 against 1,436 in ``reset_quiet``, measured when the
-       regression had 55 runs. The checker is bound in all 82 top-level runs
+       regression had 55 runs. The checker is bound in all 87 top-level runs
        of the present list, which pass.
      - ``make test``
 
