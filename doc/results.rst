@@ -217,10 +217,10 @@ Regression and coverage
      - every test passes
      - 86 of 86 runs pass (3 unit testbenches, 82 top-level runs, the
        register map check) in ``.ci/run``, on the tree before the five
-       packing and timer settings tests. Those five pass when run alone
-       (``make test TEST=resp_weight``, ``credit_gate``, ``nak_holdoff``,
-       ``train_timeout``, ``silence_timeout``), as does ``rand_traffic`` on
-       the same simulator.
+       packing and timer settings tests. On the present tree, 90 of the 91
+       runs pass in 3 min 53 s with ``REGRESS_JOBS=5`` (every run of the
+       list but ``drop_catch_up``, which needs its own simulator with a
+       reorder depth of 128 and was not rerun).
      - ``make test``
    * - RTL line and branch coverage
      - at least 90% each
