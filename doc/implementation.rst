@@ -474,6 +474,20 @@ capacitance violation.
        min in the flow's logs (10 min 21 s wall clock), peak 3.1 GB (3.3 GB
        resident).
      - ``make pnr UNIT=bry_pack_select``
+   * - ``bry_protect_rx_check``
+     - First attempt, with the present settings (30% utilization, pins two
+       tracks apart, 10% slew and capacitance margin): routed (29,131 nets),
+       0 DRC after 5 detailed-routing iterations (6,471 violations after the
+       first), setup WNS +1,380.7 ps at WC (TNS 0) and +1,988.6 ps at BC,
+       hold +36.4 ps at WC and +23.7 ps at BC (TNS 0), 28,871 cells, no
+       macro, 0 capacitance violations, but 4 slew violations at WC on input
+       pins inside the CRC of the corrected flit (worst 324.4 ps against 320
+       ps), so it fails. 44 min in the flow's logs (46 min 25 s wall clock),
+       peak 12.2 GB (12.8 GB resident). The 10% margin applies to the
+       repairs at placement and after global routing, and the extracted
+       parasitics after detailed routing raised these four slews past the
+       limit, as on ``bry_protect_tx``.
+     - ``make pnr UNIT=bry_protect_rx_check``
    * - ``bry_unpack_rbuf``
      - Not finished in its first attempt (30% utilization, pins two tracks
        apart, 10% slew and capacitance margin), stopped for time after 1 h
@@ -549,7 +563,10 @@ its second, with the setup margin. The other units stand as follows:
 - The first attempt at ``bry_replay_send`` ran out of memory in detailed
   routing, after hold repair had added 6,359 buffers beside its eight
   macros. It needs a macro floorplan before its second attempt.
-- ``bry_protect_rx_check``, ``bry_replay_entry``, ``bry_unpack_wbuf``, the
+- The first attempt at ``bry_protect_rx_check`` routed with 0 DRC and no
+  negative slack, but left 4 slew violations at WC in its CRC (worst 324.4
+  ps against 320 ps).
+- ``bry_replay_entry``, ``bry_unpack_wbuf``, the
   two parts of ``bry_unpack_place`` and the two bit slices of ``bry_pack``
   have not been laid out.
 

@@ -146,7 +146,7 @@ a feature not yet complete. The linked section describes it in full.
 
 | Item | Reason | Section |
 |---|---|---|
-| Layout | 11 of 25 layout units not closed: `bry_protect_tx` has 3 slew violations, `bry_reorder` and `bry_unpack_rbuf` did not finish routing, `bry_replay_send` ran out of memory in routing, 7 not yet run | [Open layout work](doc/implementation.rst#open-layout-work) |
+| Layout | 11 of 25 layout units not closed: `bry_protect_tx` and `bry_protect_rx_check` have 3 and 4 slew violations in their CRC, `bry_reorder` and `bry_unpack_rbuf` did not finish routing, `bry_replay_send` ran out of memory in routing, 6 not yet run | [Open layout work](doc/implementation.rst#open-layout-work) |
 | Layout settings | Pin counts are typed into `syn/config.mk`, and the `bry_reorder` power grid drops some vias and has no IR drop analysis | [Open layout work](doc/implementation.rst#open-layout-work) |
 | Hold and slew after synthesis | The netlist is not buffered before placement, so hold at BC is -30.0 ps and the slew and capacitance violations are left to layout | [Synthesis](doc/implementation.rst#synthesis) |
 | Gate-level simulation | `make gls` has not been run on the netlist of the present RTL, after the splits into layout parts | [Gate-level simulation](doc/implementation.rst#gate-level-simulation) |
