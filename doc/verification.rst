@@ -824,6 +824,20 @@ cycles.
        retrain, and 0 must give the same retrains and the same FAILED state
        within 2,000 cycles.
 
+These behaviors of the interface specification have no check at the top
+level:
+
+- A counter saturating at 0xFFFFFFFF, which needs 2^32 events.
+- An event lost in the cycle of the write that clears its counter, which
+  needs exact timing at the APB port.
+- Responses in the order B ahead of R, and the turn order of AW, AR and W,
+  in packing. ``resp_weight`` checks R against AR only.
+- ``ALIGN_TIMEOUT`` and ``REPLAY_TIMEOUT`` at 0, and a new timeout value
+  taking effect at the next timer load for any timer but ``TRAIN_TIMEOUT``
+  and ``SILENCE_TIMEOUT``.
+- ``credit_gate`` checks the R channel only, and the settings tests run at
+  one seed.
+
 Coverage
 --------
 

@@ -115,7 +115,7 @@ figure, with its conditions and the runs behind it, is in
 | In-order release delay of one lost flit | at most 192 + 24 = 216 cycles | 210 cycles | `make test TEST=lost_flit SEED=1` |
 | Corrupted resend, recovery | at most 216 + `NAK_HOLDOFF` + 2 = 474 cycles | 466 cycles | `make test TEST=resend_corrupt SEED=1` |
 | Ack loop | 192 cycles modeled | 191 cycles | `make test TEST=rd_stream SEED=3` |
-| Regression | every test passes | 86 of 86 runs pass in the last CI run; on the present tree, with the 5 settings tests added after it, 90 of 91 runs pass and `drop_catch_up` (REORDER_DEPTH=128) was not rerun | `make test` |
+| Regression | every test passes | 86 of 86 runs pass in the last CI run; on the present tree, with the 5 settings tests added after it, every run passes but `drop_catch_up` (REORDER_DEPTH=128), which was not rerun | `make test` |
 | RTL line and branch coverage | at least 90% each | 99.8% of lines, 97.9% of branches | `make test`, then `make coverage` |
 | Cover points | every point hit | 114 of 115 hit, 1 excluded | `make coverage` |
 | Mutants | every row killed or waived, at most two waived | 28 killed, M21 and M25 waived | `make mutants` |
@@ -158,6 +158,7 @@ a feature not yet complete. The linked section describes it in full.
 | `credit_bound`, `resp_bound` proofs | Proved on narrow harnesses, framing to depth 14 only and the response bound to depth 44 | [Harness limits](doc/results.rst#harness-limits) |
 | Mutants M21, M25 | Their equivalence proofs are not run in CI, and eqy starts the unmatched registers undefined | [Mutants](doc/results.rst#mutants) |
 | Register map check | Counter widths are not compared, because the header gives no masks for them | [Regression and coverage](doc/results.rst#regression-and-coverage) |
+| Top-level test gaps | Counter saturation, an event in the cycle of its clearing write, B ahead of R in packing, and two timeouts at 0 have no top-level check | [Verification](doc/verification.rst) |
 | Testbench weaknesses | A BID swap between writes with equal BRESP is not seen at the ports, and two wire-check rules are the testbench's own where the specification is silent | [Regression and coverage](doc/results.rst#regression-and-coverage) |
 | Verilator `$past` | Stale values of combinational nets, so the checkers keep their own history in flops | [Regression and coverage](doc/results.rst#regression-and-coverage) |
 | Repeated resend check | Stale NAKs fall one header period inside its 191-cycle window, so a longer far turn would let a wasted resend pass | [Repeated resends](doc/results.rst#repeated-resends) |
