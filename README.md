@@ -115,7 +115,7 @@ figure, with its conditions and the runs behind it, is in
 | In-order release delay of one lost flit | at most 192 + 24 = 216 cycles | 210 cycles | `make test TEST=lost_flit SEED=1` |
 | Corrupted resend, recovery | at most 216 + `NAK_HOLDOFF` + 2 = 474 cycles | 466 cycles | `make test TEST=resend_corrupt SEED=1` |
 | Ack loop | 192 cycles modeled | 191 cycles | `make test TEST=rd_stream SEED=3` |
-| Regression | every test passes | 86 of 86 runs pass in the last CI run; on the present tree, with the 5 settings tests added after it, every run passes but `drop_catch_up` (REORDER_DEPTH=128), which was not rerun | `make test` |
+| Regression | every test passes | 86 of 86 runs pass in the last CI run; on the present tree, with the 5 settings tests added after it, the 90 runs other than `drop_catch_up` (REORDER_DEPTH=128, not rerun) pass | `make test` |
 | RTL line and branch coverage | at least 90% each | 99.8% of lines, 97.9% of branches | `make test`, then `make coverage` |
 | Cover points | every point hit | 114 of 115 hit, 1 excluded | `make coverage` |
 | Mutants | every row killed or waived, at most two waived | 28 killed, M21 and M25 waived | `make mutants` |
