@@ -612,9 +612,10 @@ audit_w_beat_t wire_w_exp[2][$];
 audit_r_beat_t wire_r_exp[2][256][$];
 logic [1:0] wire_b_exp[2][256][$];
 
-// Flit assembly
+// Flit assembly, which the settings tests use as well
 bit wire_aligned[2];
 bit wire_half[2];
+longint wire_half0_cycle[2];
 logic [7:0] wire_bytes[2][WireFlitBytes];
 
 // Header history
@@ -976,28 +977,30 @@ function automatic void wire_flit(int dir);
   for (int slot = 0; slot < WireSlots; slot++) wire_take_slot(dir, slot, wire_slot_bits(dir, slot));
 endfunction
 
-// Assemble flits from the lane words: byte b of a half is byte b/8 of lane b mod 8
-task automatic wire_half_in(int dir, logic valid, logic sos, logic [1023:0] data);
+// Assemble flits from the lane words: byte b of a half is byte b/8 of lane b mod 8. Return 1
+// when the second half of a flit is in.
+function automatic bit wire_half_in(int dir, logic valid, logic sos, logic [1023:0] data);
   if (!valid) begin
     wire_aligned[dir] = 0;
-    return;
+    return 0;
   end
   if (sos) begin
     wire_aligned[dir] = 1;
     wire_half[dir] = 0;
   end
-  if (!wire_aligned[dir]) return;
+  if (!wire_aligned[dir]) return 0;
+  if (!wire_half[dir]) wire_half0_cycle[dir] = cycle;
   for (int b = 0; b < WireHalfBytes; b++) begin
     wire_bytes[dir][WireHalfBytes*int'(wire_half[dir])+b] = data[128*(b%8)+8*(b/8)+:8];
   end
-  if (wire_half[dir]) wire_flit(dir);
   wire_half[dir] = !wire_half[dir];
-endtask
+  return !wire_half[dir];
+endfunction
 
 always @(posedge clk) begin
   if (wire_on) begin
-    wire_half_in(0, rst_n_a && a_phy_tx_valid, a_phy_tx_sos, a_phy_tx_data);
-    wire_half_in(1, rst_n_b && b_phy_tx_valid, b_phy_tx_sos, b_phy_tx_data);
+    if (wire_half_in(0, rst_n_a && a_phy_tx_valid, a_phy_tx_sos, a_phy_tx_data)) wire_flit(0);
+    if (wire_half_in(1, rst_n_b && b_phy_tx_valid, b_phy_tx_sos, b_phy_tx_data)) wire_flit(1);
   end
 end
 

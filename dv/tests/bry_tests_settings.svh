@@ -1,17 +1,7 @@
 // Packing and timer settings tests
 
-// Flit layout on the transmit pins
-localparam int StreamFlitBytes = 256;
-localparam int StreamHalfBytes = 128;
-localparam int StreamSlots = 15;
-localparam int StreamRowSlots = 8;
-localparam int StreamSeqSpace = 1024;
-localparam logic [1:0] StreamRun = 2'd2;
-localparam logic [2:0] StreamTagAw = 3'd1;
-localparam logic [2:0] StreamTagW = 3'd2;
-localparam logic [2:0] StreamTagAr = 3'd3;
-localparam logic [2:0] StreamTagR = 3'd4;
-localparam logic [2:0] StreamTagB = 3'd5;
+// Credit channel of R in the flit header. The transmit pins are decoded with the flit assembly
+// and layout constants of the wire format test.
 localparam int StreamCreditR = 0;
 
 // Sizes of the interface specification at the default parameters
@@ -29,10 +19,6 @@ typedef struct {
 } stream_message_t;
 
 bit stream_on = 0;
-bit stream_aligned[2];
-bit stream_half[2];
-longint stream_half0_cycle[2];
-logic [7:0] stream_bytes[2][StreamFlitBytes];
 int stream_next_seq[2];
 longint stream_new_flits[2];
 longint stream_resent[2];
@@ -42,7 +28,7 @@ int stream_open_left[2];
 // Start both decoders at a session start
 function automatic void stream_reset();
   for (int dir = 0; dir < 2; dir++) begin
-    stream_aligned[dir] = 0;
+    wire_aligned[dir] = 0;
     stream_next_seq[dir] = 0;
     stream_new_flits[dir] = 0;
     stream_resent[dir] = 0;
@@ -50,21 +36,15 @@ function automatic void stream_reset();
   end
 endfunction
 
-function automatic logic [127:0] stream_slot(int dir, int slot);
-  logic [127:0] value;
-  for (int j = 0; j < 16; j++) value[8*j+:8] = stream_bytes[dir][6+16*slot+j];
-  return value;
-endfunction
-
 // Slots that follow a message header
 function automatic int stream_body(logic [127:0] slot, output int beats);
   int body;
   body  = 0;
   beats = 0;
-  if (slot[2:0] == StreamTagR) begin
+  if (slot[2:0] == WireTagR) begin
     beats = int'(slot[12:11]) + 1;
     body  = 8 * beats;
-  end else if (slot[2:0] == StreamTagW) begin
+  end else if (slot[2:0] == WireTagW) begin
     beats = int'(slot[4:3]) + 1;
     for (int beat = 0; beat < beats; beat++) body += slot[5+beat] ? 8 : 9;
   end
@@ -73,19 +53,19 @@ endfunction
 
 // Walk the slots of one new DATA flit and hand each message header on
 function automatic void stream_data_flit(int dir);
-  for (int slot = 0; slot < StreamSlots; slot++) begin
+  for (int slot = 0; slot < WireSlots; slot++) begin
     logic [127:0] value;
     stream_message_t message;
     if (stream_open_left[dir] > 0) begin
       stream_open_left[dir]--;
       continue;
     end
-    value = stream_slot(dir, slot);
+    value = wire_slot_bits(dir, slot);
     if (value[2:0] == 3'd0) continue;
     message.tag = value[2:0];
     stream_open_left[dir] = stream_body(value, message.beats);
-    message.row = 2 * stream_new_flits[dir] + (slot >= StreamRowSlots ? 1 : 0);
-    message.cycle = stream_half0_cycle[dir];
+    message.row = 2 * stream_new_flits[dir] + (slot >= WireRowSlots ? 1 : 0);
+    message.cycle = wire_half0_cycle[dir];
     settings_message(dir, message);
   end
 endfunction
@@ -94,8 +74,8 @@ function automatic void stream_flit(int dir);
   logic [47:0] header;
   int seq;
   bit is_new;
-  for (int k = 0; k < 6; k++) header[8*k+:8] = stream_bytes[dir][k];
-  if (header[2:1] != StreamRun) return;
+  for (int k = 0; k < 6; k++) header[8*k+:8] = wire_bytes[dir][k];
+  if (header[2:1] != WireRun) return;
   seq = int'(header[12:3]);
   is_new = header[0] && seq == stream_next_seq[dir];
   settings_header(dir, header, is_new);
@@ -104,34 +84,15 @@ function automatic void stream_flit(int dir);
     stream_resent[dir]++;
     return;
   end
-  stream_next_seq[dir] = (stream_next_seq[dir] + 1) % StreamSeqSpace;
+  stream_next_seq[dir] = (stream_next_seq[dir] + 1) % WireSeqSpace;
   stream_data_flit(dir);
   stream_new_flits[dir]++;
 endfunction
 
-// Assemble flits from the lane words: byte b of a half is byte b/8 of lane b mod 8
-function automatic void stream_half_in(int dir, logic valid, logic sos, logic [1023:0] data);
-  if (!valid) begin
-    stream_aligned[dir] = 0;
-    return;
-  end
-  if (sos) begin
-    stream_aligned[dir] = 1;
-    stream_half[dir] = 0;
-  end
-  if (!stream_aligned[dir]) return;
-  if (!stream_half[dir]) stream_half0_cycle[dir] = cycle;
-  for (int b = 0; b < StreamHalfBytes; b++) begin
-    stream_bytes[dir][StreamHalfBytes*int'(stream_half[dir])+b] = data[128*(b%8)+8*(b/8)+:8];
-  end
-  if (stream_half[dir]) stream_flit(dir);
-  stream_half[dir] = !stream_half[dir];
-endfunction
-
 always @(posedge clk) begin
   if (stream_on) begin
-    stream_half_in(0, rst_n_a && a_phy_tx_valid, a_phy_tx_sos, a_phy_tx_data);
-    stream_half_in(1, rst_n_b && b_phy_tx_valid, b_phy_tx_sos, b_phy_tx_data);
+    if (wire_half_in(0, rst_n_a && a_phy_tx_valid, a_phy_tx_sos, a_phy_tx_data)) stream_flit(0);
+    if (wire_half_in(1, rst_n_b && b_phy_tx_valid, b_phy_tx_sos, b_phy_tx_data)) stream_flit(1);
   end
 end
 
@@ -181,11 +142,11 @@ end
 function automatic void weight_message(stream_message_t message);
   int responses;
   bit request;
-  if (message.tag == StreamTagR || message.tag == StreamTagB) begin
+  if (message.tag == WireTagR || message.tag == WireTagB) begin
     weight_run_rows.push_back(message.row);
     return;
   end
-  request = message.tag == StreamTagAr || message.tag == StreamTagAw || message.tag == StreamTagW;
+  request = message.tag == WireTagAr || message.tag == WireTagAw || message.tag == WireTagW;
   if (!request) return;
 
   // Count the responses in rows after the earlier request
@@ -301,7 +262,7 @@ endfunction
 function automatic void credit_message(stream_message_t message);
   longint returned;
   longint in_use;
-  if (message.tag != StreamTagR) return;
+  if (message.tag != WireTagR) return;
   credit_consumed += message.beats;
   credit_last_r = message.cycle;
   credit_messages++;
@@ -449,7 +410,7 @@ task automatic holdoff_case(int holdoff, int min_resends, int max_resends);
   timeout = cycle + 100000;
   write_reg("b", NAK_HOLDOFF, holdoff);
   u_ba.nak_holdoff = holdoff;
-  seq = (stream_next_seq[1] + HoldoffLookahead) % StreamSeqSpace;
+  seq = (stream_next_seq[1] + HoldoffLookahead) % WireSeqSpace;
   holdoff_sends.delete();
   holdoff_first = -1;
   holdoff_seq   = seq;
