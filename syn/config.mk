@@ -10,10 +10,16 @@ export VERILOG_FILES = $(addprefix $(BRY_ROOT)/,$(shell sed -e 's/\#.*//' $(BRY_
 export VERILOG_DEFINES = -DSYNTHESIS -DBRY_ASAP7_MACROS
 export SDC_FILE = $(BRY_ROOT)/syn/bry_top.sdc
 
+# Ports of the block itself, which the SDC times from the clk port. In a
+# unit's layout every other pin joins two parts of one unit.
+export BRY_BOUNDARY_PORTS = *
+
 # Lay out one unit through its flat-port wrapper (BRY_UNIT=bry_lsm)
 ifneq ($(BRY_UNIT),)
 export DESIGN_NAME = $(BRY_UNIT)_flat
 export VERILOG_FILES += $(BRY_ROOT)/syn/$(BRY_UNIT)_flat.sv
+
+export BRY_BOUNDARY_PORTS = rst_n phy_* apb_* s_axi_* m_axi_*
 
 # Keep a free track beside every port pin so that each pin can be reached
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
@@ -55,6 +61,12 @@ export GDS_ALLOW_EMPTY = fake.*
 # the extracted parasitics, and bry_lsm closed hold at BC but missed it by
 # 3.9 ps at WC on a port path with no margin
 export HOLD_SLACK_MARGIN = 10
+
+# Repair hold once more after clock tree synthesis, past the flow's cap of
+# hold buffers at a fifth of the cell count. Each input of the block needs
+# about the clock's insertion delay in buffers, and bry_lsm alone has 1,075
+# such inputs.
+export POST_CTS_TCL = $(BRY_ROOT)/syn/hold_repair.tcl
 
 # Repair slew and capacitance with a 10% margin at placement and after global
 # routing. Without it bry_protect_tx routed with three CRC pins 2% to 3% over

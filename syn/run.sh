@@ -21,14 +21,17 @@ corner_libs() {
   "${flow[@]}" --no-print-directory "print-$1_LIB_FILES" | sed -n "s/^$1_LIB_FILES[:=] *//p"
 }
 
-# Time a netlist at one corner with OpenSTA
+# Time a netlist at one corner with OpenSTA and the project's SDC
 run_sta() {
-  local corner=$1 netlist=$2 top=$3 spef=$4 sdc=$5 log=$6 libs
+  local corner=$1 netlist=$2 top=$3 spef=$4 log=$5 libs boundary
   libs=$(corner_libs "$corner")
   [ -n "$libs" ] || { echo "$step: no $corner libraries from the flow"; exit 1; }
+  boundary=$("${flow[@]}" --no-print-directory print-BRY_BOUNDARY_PORTS |
+             sed -n 's/^BRY_BOUNDARY_PORTS[:=] *//p')
+  [ -n "$boundary" ] || { echo "$step: no BRY_BOUNDARY_PORTS from the flow"; exit 1; }
   echo "$step: timing $top at corner $corner"
   STA_LIBS="$libs" STA_NETLIST="$netlist" STA_TOP="$top" STA_SPEF="$spef" \
-    STA_SDC="$sdc" STA_CORNER="$corner" \
+    STA_SDC="$PWD/syn/bry_top.sdc" STA_CORNER="$corner" BRY_BOUNDARY_PORTS="$boundary" \
     sta -no_init -exit syn/sta.tcl > "$log" 2>&1 || { tail -20 "$log"; exit 1; }
 }
 
@@ -40,12 +43,11 @@ if [ "$step" = pnr ]; then
   echo "pnr: running the flow on $unit to a routed design"
   "${flow[@]}" finish
 
-  # Time the routed netlist with the constraints the flow closed on, so the
-  # port reference stays on the same register
+  # Time the routed netlist with the routed parasitics
   results="$work/results/asap7/bry_top/$unit"
   for corner in WC BC; do
     run_sta "$corner" "$results/6_final.v" "${unit}_flat" "$results/6_final.spef" \
-      "$results/6_final.sdc" "$work/logs/asap7/bry_top/$unit/sta_$corner.log"
+      "$work/logs/asap7/bry_top/$unit/sta_$corner.log"
   done
   python3 syn/pnr_report.py "$work" "$unit"
   exit 0
@@ -65,8 +67,7 @@ for f in "$netlist" "$stat"; do
 done
 
 # Setup at the slow corner and hold at the fast one, from the same netlist
-sdc="$PWD/syn/bry_top.sdc"
-run_sta WC "$netlist" bry_top "" "$sdc" "$work/sta.log"
-run_sta BC "$netlist" bry_top "" "$sdc" "$work/sta_bc.log"
+run_sta WC "$netlist" bry_top "" "$work/sta.log"
+run_sta BC "$netlist" bry_top "" "$work/sta_bc.log"
 
 python3 syn/summary.py "$stat" "$work/sta.log" "$work/sta_bc.log"
