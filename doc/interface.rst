@@ -142,7 +142,8 @@ Field       Bits   Meaning
 ==========  =====  ===========================================================================
 flit_type   0      0: NULL (unsequenced, header only). 1: DATA (sequenced).
 link_state  2:1    Sender's handshake state. 0: FRESH, 1: SYNC, 2: RUN, 3: reserved.
-seq         12:3   DATA: sequence number. NULL: the sender's next sequence number.
+seq         12:3   DATA: sequence number. NULL: the sender's next sequence number in RUN,
+                   free in FRESH and SYNC.
 ack         22:13  See below.
 nak_valid   23     A missing flit is reported.
 nak_mode    24     0: SINGLE, 1: RANGE.
@@ -169,7 +170,7 @@ fifteen zero slots.
 
 ``credit_ch`` advances R, W, AW, AR, B, R, and so on, once per transmitted
 flit of either type. A received header with ``link_state`` 3 or ``credit_ch``
-above 4 is dropped whole and counted as a protocol error.
+above 4 is dropped whole and counted as a protocol error. The link stays up.
 
 CRC
 ~~~
@@ -224,6 +225,10 @@ burst of up to three bytes on one lane is corrected.
 ``phy_tx_sos`` is asserted with the first half of the first flit after the
 transmitter starts and then with the first half of every 64th flit. The
 receiver aligns on any half marked with ``phy_rx_sos``.
+
+``phy_rx_valid`` low is a pause in which no word is lost. Halves pair on
+valid cycles, so a pause between the two halves of a flit makes that flit bad
+and drops the half after the pause, and ``phy_rx_sos`` realigns the receiver.
 
 Messages
 --------
@@ -649,7 +654,8 @@ State     Behavior
 ========  ================================================================
 DISABLED  ``CTRL.TRAIN_EN`` is low. Nothing is transmitted.
 TRAIN     ``phy_train_req`` is high until ``phy_train_done`` rises.
-          Times out after ``TRAIN_TIMEOUT`` cycles.
+          Nothing is transmitted. Times out after ``TRAIN_TIMEOUT``
+          cycles.
 ALIGN     The transmitter runs. The receiver waits for ``phy_rx_sos``.
           Times out after ``ALIGN_TIMEOUT`` cycles.
 UP        Flits flow in both directions.
@@ -661,17 +667,21 @@ A retrain returns to TRAIN and is counted. It starts on ``RETRAIN_THRESH``
 consecutive bad flits, on ``SILENCE_TIMEOUT`` cycles in UP without a good
 flit, on a training or alignment timeout, and on a fall of
 ``phy_train_done`` outside TRAIN. A retrain is recovered after
-``RECOVER_FLITS`` consecutive good flits in UP. More than ``RETRAIN_LIMIT``
-unrecovered retrains in a row fail the link, and so does a malformed flit
-(see `Malformed flits`_).
+``RECOVER_FLITS`` consecutive good flits in UP. The run starts with the flit
+that ends ALIGN. More than ``RETRAIN_LIMIT`` unrecovered retrains in a row
+fail the link, and so does a malformed flit (see `Malformed flits`_).
 
 Until the first ``LINK_UP`` after ``TRAIN_EN`` rises, training repeats without
 counting towards ``RETRAIN_LIMIT``, so the instance that is enabled first waits
 for its partner. These attempts are not retrains, and ``CNT_RETRAIN`` and
 ``ERR_CNT`` do not count them. During that time the link is treated as closed, and new AXI
 requests complete with SLVERR at once, as in DISABLED. A retrain keeps the
-link-layer state. When the link is UP again, the replay unit resends every
-flit it holds, from the oldest.
+link-layer state. Flits that the replay unit sends in the cycles after UP is
+left, and a flit cut after its first half, never reach the PHY and are resent
+after the retrain. When the link is UP again, the replay unit resends every
+flit it holds, from the oldest, unless a full resend started less than
+``NAK_HOLDOFF`` before. The far side's NAKs then recover what the retrain
+lost.
 
 A clear of ``CTRL.TRAIN_EN`` in TRAIN, ALIGN or UP is treated as a link
 failure, so every outstanding transaction completes, and the state machine
@@ -696,7 +706,9 @@ Link failure and clear
 The link layer clears in one cycle on a link failure, on a fall of
 ``TRAIN_EN`` and on a peer reset seen in RUN. A transfer whose VALID is
 already high at an AXI port is not part of the clear and completes unchanged.
-A presented AR or AW counts as issued, and failure handling starts after it.
+A presented AR or AW on ``m_axi`` counts as issued, and failure handling
+starts after it. A request on ``s_axi`` belongs to the session in which its
+address handshake takes place.
 
 * ``bry_axi_sub`` drops its staging and completes every outstanding read with
   its remaining beats as SLVERR (RLAST on the last) and every outstanding write
@@ -767,9 +779,9 @@ cycle of a clear completes with SLVERR.
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. An address whose two low bits
-are not zero is unmapped. Reads of an unmapped address
-return zero with ``apb_pslverr`` high, and writes to it are ignored with
+Registers are 32 bits wide at word addresses. An address that is not in the
+table, or whose two low bits are not zero, is unmapped. Reads of an unmapped
+address return zero with ``apb_pslverr`` high, and writes to it are ignored with
 ``apb_pslverr`` high. Writes to a read-only register are ignored without an
 error. ``apb_pstrb`` is ignored and every write updates the whole register.
 Every access completes in its first access phase (``apb_pready`` is high
@@ -792,7 +804,7 @@ Offset  Name               Access  Reset  Description
 0x040   ERR_CNT            RC      0      Bad flits, protocol errors, retrains, link failures, peer resets and illegal bursts
 0x044   CNT_CORRECTED      RC      0      Bytes corrected by the FEC
 0x048   CNT_BAD_FLIT       RC      0      Bad flits
-0x04C   CNT_NAK_TX         RC      0      NAKs sent (a new nak_seq or mode)
+0x04C   CNT_NAK_TX         RC      0      NAKs raised by the receiver
 0x050   CNT_NAK_RX         RC      0      NAKs acted on
 0x054   CNT_RESEND         RC      0      Flits resent
 0x058   CNT_FULL_RESEND    RC      0      Full resends
@@ -811,6 +823,10 @@ same cycle each count. Flits count in ``CNT_BAD_FLIT`` and
 flit that is then found bad are not counted. A fall of ``phy_rx_valid`` in the
 middle of a flit makes that flit bad. Events reach the counters one cycle after they happen, and an
 event that reaches a counter in the cycle of its clearing write is lost.
+
+``CNT_RESEND`` and ``CNT_NAK_TX`` count what the replay unit and the receiver
+produce, also while no flit reaches the PHY. ``CNT_NAK_TX`` counts each change
+of the receive state to a new ``nak_seq`` or mode.
 
 STATUS fields:
 
