@@ -62,10 +62,11 @@ export GDS_ALLOW_EMPTY = fake.*
 # 3.9 ps at WC on a port path with no margin
 export HOLD_SLACK_MARGIN = 10
 
-# Repair hold once more after clock tree synthesis, past the flow's cap of
-# hold buffers at a fifth of the cell count. Each input of the block needs
-# about the clock's insertion delay in buffers, and bry_lsm alone has 1,075
-# such inputs.
+# Repair timing after clock tree synthesis in syn/hold_repair.tcl instead of
+# the flow's own step, which stops at a cap of hold buffers of a fifth of the
+# cell count. Each input of the block needs about the clock's insertion delay
+# in buffers, and bry_lsm has 1,082 such inputs.
+export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(BRY_ROOT)/syn/hold_repair.tcl
 
 # Repair slew and capacitance with a 10% margin at placement and after global

@@ -1,11 +1,14 @@
-# Hold repair after clock tree synthesis
+# Timing repair after clock tree synthesis
 
-log_cmd repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 80 -verbose
+# Lift the flow's cap on inserted buffers from a fifth of the cell count.
+# Every input of the block needs about the clock's insertion delay in hold
+# buffers, which on bry_lsm takes more than 2,600 of them.
+repair_timing_helper -max_buffer_percent 80
 
 # Legalize the new buffers
 set result [catch { detailed_placement } msg]
 if { $result != 0 } {
   save_progress 4_1_error
-  error "Detailed placement failed after hold repair: $msg"
+  error "Detailed placement failed after timing repair: $msg"
 }
 check_placement -verbose
