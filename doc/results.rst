@@ -255,6 +255,12 @@ The testbench has these limits:
   may still send an entry up to 40 cycles after a header freed it, and a
   repeat of a flit that only a full resend sent is accepted whenever a full
   resend was due.
+- ``check_runs`` fails a new DATA flit sent after a retrain before a full
+  resend, and ``check_repeats`` takes every retrain as making a full resend
+  due. When a full resend started less than ``NAK_HOLDOFF`` before the
+  retrain, the interface specification drops the retrain's full resend, so
+  both checks are stricter than the specification there. No test reaches
+  that case.
 - The end-of-run release check in the test's drain step compares the
   counts of ``bry_link_order_sva`` after the drain. Once the receiver alone
   has cleared, nothing of the sender's session is compared until the sender

@@ -159,7 +159,7 @@ a feature not yet complete. The linked section describes it in full.
 | Mutants M21, M25 | Their equivalence proofs are not run in CI, and eqy starts the unmatched registers undefined | [Mutants](doc/results.rst#mutants) |
 | Register map check | Counter widths are not compared, because the header gives no masks for them | [Regression and coverage](doc/results.rst#regression-and-coverage) |
 | Top-level test gaps | Counter saturation, an event in the cycle of its clearing write, B ahead of R in packing, and two timeouts at 0 have no top-level check | [Verification](doc/verification.rst) |
-| Testbench weaknesses | A BID swap between writes with equal BRESP is not seen at the ports, and two wire-check rules are the testbench's own where the specification is silent | [Regression and coverage](doc/results.rst#regression-and-coverage) |
+| Testbench weaknesses | A BID swap between writes with equal BRESP is not seen at the ports, two wire-check rules are the testbench's own where the specification is silent, and two take every retrain as starting a full resend, which the specification drops within `NAK_HOLDOFF` of an earlier one | [Regression and coverage](doc/results.rst#regression-and-coverage) |
 | Verilator `$past` | Stale values of combinational nets, so the checkers keep their own history in flops | [Regression and coverage](doc/results.rst#regression-and-coverage) |
 | Repeated resend check | Stale NAKs fall one header period inside its 191-cycle window, so a longer far turn would let a wasted resend pass | [Repeated resends](doc/results.rst#repeated-resends) |
 | Repeated resend for a stale NAK | One flit slot is wasted in `release_arrive`, because the specification does not say how long a full resend counts as recent | [Repeated resends](doc/results.rst#repeated-resends) |
