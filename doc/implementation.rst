@@ -157,6 +157,61 @@ or capacitance violation at WC and BC.
 A unit of 30,000 to 50,000 cells needs one to two and a half hours and 11 to
 19 GB on the machine of these runs, so run at most one layout at a time.
 
+Port timing
+~~~~~~~~~~~
+
+The PHY, AXI and APB ports and ``rst_n`` are timed from the edge at the
+``clk`` port, with no source latency. The PHY launches and captures its lane
+words at the source of this clock, and the logic on the far side of the AXI
+and APB ports is assumed to do the same. After clock tree synthesis the
+capturing registers see the edge later by the tree's insertion delay, so
+every input needs that delay as hold buffers. The budgets below apply to
+every port of the block and are the figures you must meet when you
+integrate it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Budget
+     - Value
+     - Meaning
+   * - Input delay, maximum
+     - 625 ps
+     - The latest arrival at an input after the ``clk`` edge, a fifth of the
+       period, checked at WC
+   * - Input delay, minimum
+     - 20 ps
+     - The earliest change at an input after the ``clk`` edge, checked at
+       WC and BC
+   * - Output delay, maximum
+     - 625 ps
+     - The setup time that the far side needs before its next edge
+   * - Output delay, minimum
+     - 20 ps
+     - The hold time that the far side needs after its edge
+
+``syn/config.mk`` names the block's ports by pattern (``BRY_BOUNDARY_PORTS``).
+In a unit's layout, every other pin joins two layout parts of the block, and
+its delays are timed from the clock pin of the register whose name sorts
+first in that part, because the register on the far side of the pin sits on
+the same clock tree. The flow's log of the synthesis step names that
+register (``sdc: part pins timed from``). A part whose clock tree is split,
+such as ``bry_unpack_rbuf``, moves these pins by the latency of the tree
+that holds the register. The final timing of ``make pnr`` reads
+``syn/bry_top.sdc`` itself, not the copy that the flow writes.
+
+The hold buffers of the ports are inserted after clock tree synthesis by
+``syn/hold_repair.tcl``, which lifts the flow's cap on inserted buffers
+from a fifth to four fifths of the cell count. Timed this way, the clock
+tree database of ``bry_lsm`` that had been laid out with its ports timed from
+a register showed a worst hold slack of -89.2 ps at BC (TNS -91,463 ps) and
+-146.5 ps at WC (TNS -140,580 ps) on 2,123 endpoints behind the PHY and APB
+inputs, against +10.0 ps under the constraints it was built with. Its clock
+insertion delay was 115 to 139 ps at BC and 184 to 216 ps at WC. These
+figures come from OpenSTA in OpenROAD, run by hand on the clock tree step's
+database with placement parasitics.
+
 Parts
 ~~~~~
 
