@@ -5,13 +5,14 @@ export DESIGN_NAME = bry_top
 export DESIGN_NICKNAME = bry_top
 
 export BRY_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+comma := ,
 
 export VERILOG_FILES = $(addprefix $(BRY_ROOT)/,$(shell sed -e 's/\#.*//' $(BRY_ROOT)/rtl/bry.f))
 export VERILOG_DEFINES = -DSYNTHESIS -DBRY_ASAP7_MACROS
 export SDC_FILE = $(BRY_ROOT)/syn/bry_top.sdc
 
 # Ports of the block itself, which the SDC times from the clk port. In a
-# unit's layout every other pin joins two parts of one unit.
+# unit's layout every other pin joins two layout parts of the block.
 export BRY_BOUNDARY_PORTS = *
 
 # Lay out one unit through its flat-port wrapper (BRY_UNIT=bry_lsm)
@@ -20,6 +21,13 @@ export DESIGN_NAME = $(BRY_UNIT)_flat
 export VERILOG_FILES += $(BRY_ROOT)/syn/$(BRY_UNIT)_flat.sv
 
 export BRY_BOUNDARY_PORTS = rst_n phy_* apb_* s_axi_* m_axi_*
+
+# Name the part pins of bry_axi_sub that connect straight to s_axi ports
+BRY_BOUNDARY_PINS = bry_axi_sub_axq:in_data* \
+                    bry_axi_sub_wstage:push_data*,push_strb*,push_last \
+                    bry_axi_sub_rtab:alloc_id*,alloc_len*,rvalid,rready,rid*,rdata*,rresp*,rlast \
+                    bry_axi_sub_wtab:alloc_id*,wvalid,wready,wlast,bvalid,bready,bid*,bresp*
+export BRY_BOUNDARY_PORTS += $(subst $(comma), ,$(patsubst $(BRY_UNIT):%,%,$(filter $(BRY_UNIT):%,$(BRY_BOUNDARY_PINS))))
 
 # Keep a free track beside every port pin so that each pin can be reached
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
