@@ -54,7 +54,7 @@ VFLAGS   := --binary --timing --assert -Wno-fatal -x-initial unique -x-assign un
 # the data that make test leaves.
 COV_FLAGS := --coverage-line --coverage-user $(COV_VLT)
 
-.PHONY: all lint elab sim sims list-sims test coverage model formal mutants synth gls pnr venv clean
+.PHONY: all lint elab parts sim sims list-sims test coverage model formal mutants synth gls pnr venv clean
 
 all: lint elab test
 
@@ -91,6 +91,10 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab.log syn/elab.ys
 	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+parts:
+	@mkdir -p $(BUILD)/parts
+	python3 syn/check_parts.py --work $(BUILD)/parts
 
 $(TB_BIN): $(RTL_SRC) $(TB_SRC) $(RTL_F) $(TB_F) $(SVA_F) $(COV_VLT)
 	@mkdir -p $(TB_DIR)

@@ -14,6 +14,15 @@ export SDC_FILE = $(BRY_ROOT)/syn/bry_top.sdc
 # unit's layout every other pin joins two parts of one unit.
 export BRY_BOUNDARY_PORTS = *
 
+# Layout units of a release
+BRY_LAYOUT_PARTS = bry_lsm bry_axi_mgr bry_reorder bry_protect_tx bry_protect_rx_syndrome \
+                   bry_protect_rx_correct bry_protect_rx_check bry_unpack_parse \
+                   bry_unpack_place_control bry_unpack_place_data bry_unpack_rbuf \
+                   bry_unpack_wbuf bry_unpack_axq bry_unpack_bq bry_replay_entry \
+                   bry_replay_valid bry_replay_send bry_replay_free bry_axi_sub_wstage \
+                   bry_axi_sub_wtab bry_axi_sub_rtab bry_axi_sub_axq bry_pack_slice0 \
+                   bry_pack_slice1 bry_pack_select
+
 # Lay out one unit through its flat-port wrapper (BRY_UNIT=bry_lsm)
 ifneq ($(BRY_UNIT),)
 export DESIGN_NAME = $(BRY_UNIT)_flat
