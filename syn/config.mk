@@ -135,6 +135,15 @@ ifeq ($(filter $(BRY_UNIT),$(BRY_PIN_UNITS) bry_reorder bry_unpack_rbuf),)
 export CORE_UTILIZATION = 30
 endif
 
+# Leave room in bry_lsm for the hold buffers of its 1,082 inputs. At 30%
+# utilization and a density of 0.55 the 9,276 buffers that the clock tree
+# step inserted raised the cell count from 13,000 to 22,300, and global
+# routing ended with 25,500 overflowed resources.
+ifeq ($(BRY_UNIT),bry_lsm)
+export CORE_UTILIZATION = 18
+export PLACE_DENSITY = 0.35
+endif
+
 # Place the register-file tiles of bry_reorder and bry_unpack_rbuf in columns
 # of facing pairs. A fakeregfile_128x64 tile is 8.36 um by 33.6 um and has its
 # 210 signal pins on its west edge, on M4 at a 0.144 um pitch. The two halves
