@@ -85,6 +85,7 @@ export HOLD_SLACK_MARGIN = 10
 # in buffers, and bry_lsm has 1,082 such inputs.
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(BRY_ROOT)/syn/hold_repair.tcl
+export BRY_BUFFER_PERCENT = 80
 
 # Repair slew and capacitance with a 10% margin at placement and after global
 # routing. Without it bry_protect_tx routed with three CRC pins 2% to 3% over
@@ -139,9 +140,12 @@ endif
 # utilization and a density of 0.55 the 9,276 buffers that the clock tree
 # step inserted raised the cell count from 13,000 to 22,300, and global
 # routing ended with 25,500 overflowed resources.
+# On the larger die the clock tree grows too, and 10,753 buffers, four fifths
+# of the cell count, left the hold at -55.8 ps.
 ifeq ($(BRY_UNIT),bry_lsm)
 export CORE_UTILIZATION = 18
 export PLACE_DENSITY = 0.35
+export BRY_BUFFER_PERCENT = 200
 endif
 
 # Place the register-file tiles of bry_reorder and bry_unpack_rbuf in columns

@@ -2,8 +2,8 @@
 
 # Lift the flow's cap on inserted buffers from a fifth of the cell count.
 # Every input of the block needs about the clock's insertion delay in hold
-# buffers, which on bry_lsm takes more than 2,600 of them.
-repair_timing_helper -max_buffer_percent 80
+# buffers, which on bry_lsm takes more buffers than it has cells.
+repair_timing_helper -max_buffer_percent $::env(BRY_BUFFER_PERCENT)
 
 # Legalize the new buffers
 set result [catch { detailed_placement } msg]
