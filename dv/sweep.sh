@@ -90,4 +90,23 @@ wait
 passed=$(grep -c "| PASS |" "$results")
 failed=$(grep -c "| FAIL" "$results")
 echo "sweep: $passed passed, $failed failed, results in $results"
+
+# Summarize the replay_storm shares of the error-free figure
+storm_runs=$(grep -c "^replay_storm seed" "$results")
+if [ "$storm_runs" -ne 0 ]; then
+  fields='s/^replay_storm seed \([0-9]*\) .*R bytes per cycle \([0-9.]*\); lost \([0-9]*\), '
+  fields+='duplicated \([0-9]*\), reordered \([0-9]*\)|.*error-free \([0-9.]*\),.*/\1 \2 \6 \3 \4 \5/p'
+  sed -n "$fields" "$results" |
+    awk '{ printf "%.4f %s %s %s %s\n", 100 * $2 / $3, $1, $4, $5, $6 }' | sort -n |
+    awk -v runs="$storm_runs" '
+      { share[NR] = $1; seed[NR] = $2; lost += $3; duplicated += $4; reordered += $5; below += $1 < 97 }
+      END {
+        if (NR == 0) { print "sweep: no replay_storm run gave a figure"; exit }
+        median = NR % 2 ? share[(NR + 1) / 2] : (share[NR / 2] + share[NR / 2 + 1]) / 2
+        printf "sweep: replay_storm figures from %d of %d runs: worst %.2f%% at seed %d, ", NR, runs,
+          share[1], seed[1]
+        printf "best %.2f%% at seed %d, median %.2f%%, %d below 97%%, ", share[NR], seed[NR], median, below
+        printf "lost %d, duplicated %d, reordered %d\n", lost, duplicated, reordered
+      }'
+fi
 [ "$failed" -eq 0 ]
