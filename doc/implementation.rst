@@ -91,12 +91,12 @@ and W buffers at 256 beats, each a 32 KiB SRAM macro. The block departs from
 all three, and the depths were chosen by measurement.
 
 The replay and reorder depths default to 256 flits. At 128 flits for both
-buffers ``replay_storm`` missed its 97% target at one of three seeds (96.99%
-at seed 11, ``make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100
-DEPTH=128``), so both default to 256. The send window, min(2 x 256, 1,024 /
-4) = 256, then equals the reorder depth, and no flit is ever dropped for
-being too far ahead. The depths are parameters and 128 flits remains legal.
-The figures at 128 are listed in Measured results (Buffer depths of 128).
+buffers ``replay_storm`` missed its 97% target at 12 of 30 seeds, with 95.28%
+at worst (seed 14) and 99.48% at best, so both default to 256. The send
+window, min(2 x 256, 1,024 / 4) = 256, then equals the reorder depth, and no
+flit is ever dropped for being too far ahead. The depths are parameters and
+128 flits remains legal. The figures at 128 and the seed sweep that measured
+them are listed in Measured results (Buffer depths of 128).
 
 The R and W receive buffers hold 512 beats each, twice the 256 of the
 round-trip sizing. With 256 beats of R credit the pool ran dry during every

@@ -24,11 +24,11 @@ a link must use the same values.
 
 The replay and reorder depths default to 256 flits, twice what one round trip
 needs. With 128 flits for both, two losses within a round trip run the sender
-out of replay entries, and ``replay_storm`` fell below its 97% target at one
-of three seeds (96.99% at seed 11, ``make test TEST=replay_storm SEED=11
-FLIT_ERR=1000 BYTE_ERR=100 DEPTH=128``). At 256 the send window,
-min(2 x ``ReplayDepth``, 2^(SeqW-2)), is 256 and equals the reorder depth.
-Lower depths remain legal. The figures are in the README.
+out of replay entries, and over seeds 1 to 30 ``replay_storm`` reached 95.28%
+(seed 14) to 99.48% of the error-free figure, below its 97% target at 12
+seeds. At 256 the send window, min(2 x ``ReplayDepth``, 2^(SeqW-2)), is 256
+and equals the reorder depth. Lower depths remain legal. The figures are in
+the README.
 
 ==================  =======  =============================================================
 Parameter           Default  Meaning

@@ -71,12 +71,13 @@ for the default of 256 are given in Implementation (Buffer sizes).
      - Make target
    * - ``replay_storm`` at depths of 128
      - at least 97%, 0 lost, duplicated or reordered
-     - 112.86 B/cycle at seed 11, 96.99%, just below 97% (a miss, the test
-       prints 97.0%). 98.3% at seed 12, 99.0% at seed 13, 0 lost, duplicated
-       or reordered. 96.2%, 98.2% and 99.0% before the resend-run and retrain
-       changes of ``bry_replay``.
-     - ``make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100
-       DEPTH=128``, seeds 12 and 13
+     - A miss. Seeds 1 to 30 give 95.28% at worst (110.87 against 116.36
+       B/cycle, seed 14) and 99.48% at best (seed 7), with a median of
+       97.19%. Of the 30 seeds, 12 fall below 97%. No transaction was lost,
+       duplicated or reordered at any seed, and each failing run failed on
+       its rate alone.
+     - ``dv/sweep.sh build/tb_d128 dv/tests/sweep_depth128.list OUT`` after
+       ``make sim DEPTH=128``
    * - ``replay_storm`` at a reorder depth of 128, replay depth 256
      - at least 97%, 0 lost, duplicated or reordered
      - 89.2% to 100.0% at seeds 14 to 20, below 97% at seeds 14, 15 and 20 (a
@@ -93,12 +94,20 @@ and asks for them again. The efficiency then falls below 97% at three of
 seven seeds (89.2% at worst), and at five before the resend-run changes. Both
 depths default to 256, where every seed run reaches the target.
 
+With both depths at 128 the receiver dropped no flit ahead of its reorder
+buffer in the 30-seed sweep. The sending instance ran out of replay entries
+instead, and its STATS line counts 182 to 788 null flits a run that were sent
+for want of a free entry.
+
 Seed sweeps
 -----------
 
 ``dv/sweep.sh build/tb LIST OUT`` runs the top-level tests of a job list two
-at a time and prints one result line per run. You build the simulator first
-with ``make sim``.
+at a time and prints one result line per run. When the list holds
+``replay_storm`` runs, it then prints their worst, best and median share of
+the error-free figure. You build the simulator first with ``make sim``. The
+sweep cannot set the depths itself, so you give it the folder of a simulator
+built with ``DEPTH=n`` (``build/tb_d128`` for ``make sim DEPTH=128``).
 
 .. list-table::
    :header-rows: 1

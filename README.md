@@ -95,6 +95,7 @@ are installed into `build/venv` by the Makefile.
 | `make gls` | Gate-level simulation of the synthesized netlist in Icarus, outside CI (about 11 GB of memory) |
 | `make pnr UNIT=bry_lsm` | Layout of one unit through the OpenROAD flow, outside CI |
 | `dv/sweep.sh build/tb LIST OUT` | Seed sweep of top-level tests from a job list such as `dv/tests/sweep.list`, two at a time, with one result line per run |
+| `dv/sweep.sh build/tb_d128 dv/tests/sweep_depth128.list OUT` | `replay_storm` at seeds 1 to 30 on the simulator that `make sim DEPTH=128` builds, because the sweep cannot set the depths itself |
 
 ## Results
 
@@ -111,7 +112,7 @@ figure, with its conditions and the runs behind it, is in
 | R plus W data, 50/50 mix, each direction | at least 96 B/cycle | 114.59 B/cycle each way | `make test TEST=mix_bidir SEED=1` |
 | `replay_storm`, share of the error-free figure | at least 97%, 0 lost, duplicated or reordered | 99.8% (116.18 B/cycle), 0, 0, 0 | `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100` |
 | `replay_storm`, further seeds | at least 97%, 0 lost, duplicated or reordered | 99.9% at seeds 12 and 13, 0, 0, 0 | `make test TEST=replay_storm SEED=12 FLIT_ERR=1000 BYTE_ERR=100`, `SEED=13` |
-| `replay_storm` at depths of 128 | at least 97%, 0 lost, duplicated or reordered | 96.99% at seed 11 (a miss), 98.3% and 99.0% at seeds 12 and 13, 0, 0, 0 | `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100 DEPTH=128`, seeds 12 and 13 |
+| `replay_storm` at depths of 128 | at least 97%, 0 lost, duplicated or reordered | 95.28% at worst (seed 14, a miss), 95.28% to 99.48% over seeds 1 to 30 with 12 below 97%, 0, 0, 0 | `dv/sweep.sh build/tb_d128 dv/tests/sweep_depth128.list OUT` after `make sim DEPTH=128` |
 | In-order release delay of one lost flit | at most 192 + 24 = 216 cycles | 210 cycles | `make test TEST=lost_flit SEED=1` |
 | Corrupted resend, recovery | at most 216 + `NAK_HOLDOFF` + 2 = 474 cycles | 466 cycles | `make test TEST=resend_corrupt SEED=1` |
 | Ack loop | 192 cycles modeled | 191 cycles | `make test TEST=rd_stream SEED=3` |
@@ -151,7 +152,7 @@ a feature not yet complete. The linked section describes it in full.
 | Hold and slew after synthesis | The netlist is not buffered before placement, so hold at BC is -30.0 ps and the slew and capacitance violations are left to layout | [Synthesis](doc/implementation.rst#synthesis) |
 | Gate-level simulation | `make gls` has not been run on the netlist of the present RTL, after the splits into layout parts | [Gate-level simulation](doc/implementation.rst#gate-level-simulation) |
 | Buffer sizes | 256-flit replay and reorder buffers and 512-beat R and W buffers from 8 KiB macros, against 128 flits and 256 beats in 32 KiB macros, because the smaller sizes missed 97% | [Buffer sizes](doc/implementation.rst#buffer-sizes) |
-| `replay_storm` at depths of 128 | Below 97% at seed 11, and at 3 of 7 seeds with a reorder depth of 128, because flits beyond the reorder buffer are dropped and resent | [Buffer depths of 128](doc/results.rst#buffer-depths-of-128) |
+| `replay_storm` at depths of 128 | 95.28% at worst over 30 seeds and below 97% at 12 of them, because the sender runs out of replay entries. With a reorder depth of 128 alone, below 97% at 3 of 7 seeds, because flits beyond the reorder buffer are dropped and resent | [Buffer depths of 128](doc/results.rst#buffer-depths-of-128) |
 | CI time | The half-hour aim is missed, because the mutant step alone takes 3,518 s on six cores beside the other steps and a layout run | [CI run time](doc/results.rst#ci-run-time) |
 | Proof time limits | At a load average near 17 a task took up to 4.2 times its processor time against the 3 times that its limit allows, so a task can time out | [Time limits](doc/results.rst#time-limits) |
 | Murphi model time limit | `make model` stopped `link_window` at its 300 s limit on two threads at a load average near 15 (179 s at a load near 6), so it can stop a model on a loaded machine | [Protocol models](doc/results.rst#protocol-models) |
