@@ -145,7 +145,7 @@ endif
 ifeq ($(BRY_UNIT),bry_lsm)
 export CORE_UTILIZATION = 18
 export PLACE_DENSITY = 0.35
-export BRY_BUFFER_PERCENT = 200
+export BRY_BUFFER_PERCENT = 100
 endif
 
 # Place the register-file tiles of bry_reorder and bry_unpack_rbuf in columns

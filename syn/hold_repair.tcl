@@ -2,7 +2,7 @@
 
 # Lift the flow's cap on inserted buffers from a fifth of the cell count.
 # Every input of the block needs about the clock's insertion delay in hold
-# buffers, which on bry_lsm takes more buffers than it has cells.
+# buffers, which on bry_lsm takes nearly as many buffers as it has cells.
 repair_timing_helper -max_buffer_percent $::env(BRY_BUFFER_PERCENT)
 
 # Legalize the new buffers
