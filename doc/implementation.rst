@@ -192,9 +192,9 @@ are laid out in the parts that it lists, each named as the ``UNIT``.
      - ``bry_axi_sub_wstage`` (13,641), ``bry_axi_sub_wtab`` (13,163),
        ``bry_axi_sub_rtab`` (21,400), ``bry_axi_sub_axq`` (2,511)
    * - ``bry_pack``
-     - 58,075
+     - 58,644
      - ``bry_pack_slice0`` (27,927), ``bry_pack_slice1`` (25,073),
-       ``bry_pack_select`` (3,714)
+       ``bry_pack_select`` (5,302)
 
 The AW and AR queues of ``bry_unpack`` are the same module with the same
 parameters, so the one layout ``bry_unpack_axq`` stands for both. The credit
@@ -207,8 +207,8 @@ Each part was synthesized alone and taken through pin placement, with every
 pin placed.
 
 ``bry_pack`` is laid out as its row decision and two datapath slices.
-``bry_pack_select`` finds the staged runs, checks credit, chooses the
-messages of each row, and holds the slot sources of the second stage, the
+``bry_pack_select`` finds the staged runs, counts and checks credit, chooses
+the messages of each row, and holds the slot sources of the second stage, the
 registered headers and the flit handshake with ``bry_replay``. Each
 ``bry_pack_slice`` holds half of the bits of every slot (bits 63:0 in
 ``bry_pack_slice0``, bits 127:64 in ``bry_pack_slice1``) with its own
@@ -218,12 +218,11 @@ and seven control bits go to both. The row decision places the headers in
 their slot positions, and a slice receives only the header bits that can be
 set in its range (64 per slot in the lower slice, 24 in the upper), because
 the hierarchical synthesis does not carry constants across a part boundary.
-The credit counters of ``bry_pack`` (706 cells) are in no part. In the
-synthesis step of ``make pnr UNIT=bry_pack`` the split unit has 58,075
-cells of 8,157 um2, against 64,382 cells of 8,025 um2 before the split, so
-it has fewer but larger cells and 1.6% more area. The part counts in the
+In the synthesis step of ``make pnr UNIT=bry_pack`` the split unit has
+58,644 cells of 8,196 um2, against 64,382 cells of 8,025 um2 before the
+split, so it has fewer but larger cells and 2.1% more area. The part counts in the
 table come from ``make pnr UNIT=bry_pack_select`` (and ``_slice0``,
-``_slice1``). The parts have 1,089, 2,176 and 1,856 port pins, so each die
+``_slice1``). The parts have 1,043, 2,176 and 1,856 port pins, so each die
 is sized from the utilization, and they have not yet been taken through pin
 placement.
 

@@ -50,3 +50,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'hold_data'*"
 // The sequence number of a released flit is read only by the bound reorder
 // checker, because bry_unpack needs only the order of arrival.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bry_release_if.sv" -match "*'seq'*"
+
+// Credit counts of bry_pack, read by bry_pack_sva, bry_pack_cov, the credit and response
+// proofs and the link credit checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_pack.sv" -match "*'consumed'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_pack.sv" -match "*'returned'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_pack.sv" -match "*'in_use'*"
+
+// Row choices of bry_pack, read by bry_pack_sva and bry_pack_cov
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_pack.sv" -match "*'issue'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_pack.sv" -match "*'take_*'*"

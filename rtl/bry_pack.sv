@@ -20,8 +20,6 @@ module bry_pack #(
   import bry_pkg::*;
   import bry_pack_pkg::*;
 
-  localparam int unsigned CountW = $clog2(MaxMsgBeats) + 1;
-
   // Credit state
   logic [Channels-1:0][CreditW-1:0] consumed;
   logic [Channels-1:0][CreditW-1:0] returned;
@@ -34,8 +32,6 @@ module bry_pack #(
   logic take_ar;
   logic take_r;
   logic take_w;
-  logic [CountW-1:0] r_beats;
-  logic [CountW-1:0] w_beats;
 
   // Second stage and flit output
   logic sb_valid;
@@ -62,6 +58,9 @@ module bry_pack #(
       .r            (r),
       .b            (b),
       .link         (link),
+      .peer         (peer),
+      .consumed     (consumed),
+      .returned     (returned),
       .in_use       (in_use),
       .issue        (issue),
       .take_b       (take_b),
@@ -69,8 +68,6 @@ module bry_pack #(
       .take_ar      (take_ar),
       .take_r       (take_r),
       .take_w       (take_w),
-      .r_beats      (r_beats),
-      .w_beats      (w_beats),
       .sb_valid     (sb_valid),
       .sb_row       (sb_row),
       .sb_buf       (sb_buf),
@@ -128,33 +125,6 @@ module bry_pack #(
 
     for (genvar p = 0; p < SlotsPerRow; p++) begin : g_out
       assign payload.slots[p*SlotW+Lsb+:SliceW] = slice_slots[slice][p];
-    end
-  end
-
-  // Available credit
-  always_comb begin
-    for (int ch = 0; ch < Channels; ch++) begin
-      in_use[ch] = consumed[ch] - returned[ch];
-    end
-  end
-
-  // Count credits
-  always_ff @(posedge clk) begin
-    if (!rst_n || link.clear) begin
-      consumed <= '0;
-      returned <= '0;
-    end else begin
-      if (issue) begin
-        consumed[ChR]  <= consumed[ChR] + (take_r ? CreditW'(r_beats) : '0);
-        consumed[ChW]  <= consumed[ChW] + (take_w ? CreditW'(w_beats) : '0);
-        consumed[ChAw] <= consumed[ChAw] + CreditW'(take_aw);
-        consumed[ChAr] <= consumed[ChAr] + CreditW'(take_ar);
-        consumed[ChB]  <= consumed[ChB] + CreditW'(take_b);
-      end
-      if (peer.valid && (peer.hdr.link_state == LinkRun) && (link.state == LinkRun) &&
-          (peer.hdr.credit_ch <= ChB)) begin
-        returned[peer.hdr.credit_ch] <= peer.hdr.credit_cnt;
-      end
     end
   end
 

@@ -14,15 +14,16 @@ module bry_pack_select #(
     bry_rstage_if.dst r,
     bry_b_if.dst b,
     bry_link_if.dst link,
-    input logic [bry_pkg::Channels-1:0][bry_pkg::CreditW-1:0] in_use,
+    bry_peer_if.dst peer,
+    output logic [bry_pkg::Channels-1:0][bry_pkg::CreditW-1:0] consumed,
+    output logic [bry_pkg::Channels-1:0][bry_pkg::CreditW-1:0] returned,
+    output logic [bry_pkg::Channels-1:0][bry_pkg::CreditW-1:0] in_use,
     output logic issue,
     output logic take_b,
     output logic take_aw,
     output logic take_ar,
     output logic take_r,
     output logic take_w,
-    output logic [CountW-1:0] r_beats,
-    output logic [CountW-1:0] w_beats,
     output logic sb_valid,
     output logic sb_row,
     output logic sb_buf,
@@ -94,6 +95,8 @@ module bry_pack_select #(
   logic [1:0] row0_ready;
 
   // Staged runs
+  logic [CountW-1:0] r_beats;
+  logic [CountW-1:0] w_beats;
   logic [MaxMsgBeats-1:0] r_run;
   logic [MaxMsgBeats-1:0] w_run;
   logic [MaxMsgBeats-1:0][BodyW-1:0] w_start;
@@ -447,5 +450,32 @@ module bry_pack_select #(
 
   assign payload_valid = out_row1 || row0_ready[rd_buf];
   assign payload_row   = out_row1;
+
+  // Available credit
+  always_comb begin
+    for (int ch = 0; ch < Channels; ch++) begin
+      in_use[ch] = consumed[ch] - returned[ch];
+    end
+  end
+
+  // Count credits
+  always_ff @(posedge clk) begin
+    if (!rst_n || link.clear) begin
+      consumed <= '0;
+      returned <= '0;
+    end else begin
+      if (issue) begin
+        consumed[ChR]  <= consumed[ChR] + (take_r ? CreditW'(r_beats) : '0);
+        consumed[ChW]  <= consumed[ChW] + (take_w ? CreditW'(w_beats) : '0);
+        consumed[ChAw] <= consumed[ChAw] + CreditW'(take_aw);
+        consumed[ChAr] <= consumed[ChAr] + CreditW'(take_ar);
+        consumed[ChB]  <= consumed[ChB] + CreditW'(take_b);
+      end
+      if (peer.valid && (peer.hdr.link_state == LinkRun) && (link.state == LinkRun) &&
+          (peer.hdr.credit_ch <= ChB)) begin
+        returned[peer.hdr.credit_ch] <= peer.hdr.credit_cnt;
+      end
+    end
+  end
 
 endmodule

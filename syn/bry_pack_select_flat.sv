@@ -3,9 +3,7 @@
 module bry_pack_select_flat
   import bry_pkg::*;
   import bry_pack_pkg::*;
-#(
-    localparam int unsigned CountW = $clog2(MaxMsgBeats) + 1
-) (
+(
     input  logic                                     clk,
     input  logic                                     rst_n,
     // Requests from bry_axi_sub
@@ -30,16 +28,11 @@ module bry_pack_select_flat
     input  logic                                     link_clear,
     input  logic [          $bits(link_state_e)-1:0] link_state,
     input  logic [                              3:0] link_resp_weight,
-    // Credit
-    input  logic [             Channels*CreditW-1:0] in_use,
-    output logic                                     issue,
-    output logic                                     take_b,
-    output logic                                     take_aw,
-    output logic                                     take_ar,
-    output logic                                     take_r,
-    output logic                                     take_w,
-    output logic [                       CountW-1:0] r_beats,
-    output logic [                       CountW-1:0] w_beats,
+    // Credit returns from the far side
+    input  logic                                     peer_valid,
+    input  logic [          $bits(link_state_e)-1:0] peer_link_state,
+    input  logic [           $bits(credit_ch_e)-1:0] peer_credit_ch,
+    input  logic [                      CreditW-1:0] peer_credit_cnt,
     // Second stage to the datapath slices
     output logic                                     sb_valid,
     output logic                                     sb_row,
@@ -62,6 +55,8 @@ module bry_pack_select_flat
   bry_rstage_if r_stage ();
   bry_b_if b_stage ();
   bry_link_if link ();
+  bry_peer_if peer ();
+  flit_hdr_t peer_hdr;
 
   // Inputs to the interfaces, with the datapath fields that the row decision never reads at zero
   assign aw_stage.valid = aw_stage_valid;
@@ -87,6 +82,16 @@ module bry_pack_select_flat
   assign link.nak_holdoff = '0;
   assign link.replay_timeout = '0;
 
+  // Received header with only the credit return and link state fields
+  always_comb begin
+    peer_hdr = '0;
+    peer_hdr.link_state = link_state_e'(peer_link_state);
+    peer_hdr.credit_ch = credit_ch_e'(peer_credit_ch);
+    peer_hdr.credit_cnt = peer_credit_cnt;
+  end
+  assign peer.valid = peer_valid;
+  assign peer.hdr = peer_hdr;
+
   // Outputs from the interfaces
   assign aw_stage_ready = aw_stage.ready;
   assign ar_stage_ready = ar_stage.ready;
@@ -94,6 +99,7 @@ module bry_pack_select_flat
   assign r_stage_pop = r_stage.pop;
   assign b_stage_ready = b_stage.ready;
 
+  // Leave open the credit counts and row choices that only the checkers read
   bry_pack_select u_select (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -103,15 +109,16 @@ module bry_pack_select_flat
       .r            (r_stage),
       .b            (b_stage),
       .link         (link),
-      .in_use       (in_use),
-      .issue        (issue),
-      .take_b       (take_b),
-      .take_aw      (take_aw),
-      .take_ar      (take_ar),
-      .take_r       (take_r),
-      .take_w       (take_w),
-      .r_beats      (r_beats),
-      .w_beats      (w_beats),
+      .peer         (peer),
+      .consumed     (),
+      .returned     (),
+      .in_use       (),
+      .issue        (),
+      .take_b       (),
+      .take_aw      (),
+      .take_ar      (),
+      .take_r       (),
+      .take_w       (),
       .sb_valid     (sb_valid),
       .sb_row       (sb_row),
       .sb_buf       (sb_buf),
