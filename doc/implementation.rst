@@ -177,11 +177,12 @@ are laid out in the parts that it lists, each named as the ``UNIT``.
      - ``bry_protect_tx`` (31,766), ``bry_protect_rx_syndrome`` (16,086),
        ``bry_protect_rx_correct`` (17,133), ``bry_protect_rx_check`` (23,587)
    * - ``bry_unpack``
-     - 231,300
+     - 229,211
      - ``bry_unpack_parse`` (33,900), ``bry_unpack_place_control`` (4,390),
        ``bry_unpack_place_data`` (22,977, laid out once for both slices),
        ``bry_unpack_rbuf`` (35,627), ``bry_unpack_wbuf`` (39,620),
-       ``bry_unpack_axq`` (31,656), ``bry_unpack_bq`` (4,166)
+       ``bry_unpack_axq`` (31,656), ``bry_unpack_bq`` (4,166),
+       ``bry_unpack_credit`` (223)
    * - ``bry_replay``
      - 66,478
      - ``bry_replay_entry`` (24,313), ``bry_replay_valid`` (14,743),
@@ -197,14 +198,14 @@ are laid out in the parts that it lists, each named as the ``UNIT``.
        ``bry_pack_select`` (5,302)
 
 The AW and AR queues of ``bry_unpack`` are the same module with the same
-parameters, so the one layout ``bry_unpack_axq`` stands for both. The credit
-counters of ``bry_unpack`` (1,447 cells with the queue glue) are in no part.
+parameters, so the one layout ``bry_unpack_axq`` stands for both. The
+freed-entry counters that return credit are in ``bry_unpack_credit``.
 The AW and AR staging FIFOs of ``bry_axi_sub`` are likewise laid out once as
 ``bry_axi_sub_axq``. Its wrapper repeats the staging depth of 4, because that
 value is local to ``bry_axi_sub``. The burst legality checks and the ready
 and local completion logic of ``bry_axi_sub`` (412 cells) are in no part.
 Each part was synthesized alone and taken through pin placement, with every
-pin placed.
+pin placed, except ``bry_unpack_credit``, which has only been synthesized.
 
 ``bry_pack`` is laid out as its row decision and two datapath slices.
 ``bry_pack_select`` finds the staged runs, counts and checks credit, chooses

@@ -36,7 +36,7 @@ frame_cover: read_slang -D SYNTHESIS --top bry_frame_fv \
   bry_replay_scan.sv bry_replay_valid.sv bry_replay_entry.sv bry_replay_free.sv \
   bry_replay_send.sv bry_replay.sv bry_reorder.sv \
   bry_unpack_parse.sv bry_unpack_place_control.sv bry_unpack_place_data.sv bry_unpack_place.sv \
-  bry_unpack.sv \
+  bry_unpack_credit.sv bry_unpack.sv \
   bry_fv_channel.sv bry_fv_count.sv bry_fv_mark.sv bry_fv_rxbuf.sv bry_link_fv_core.sv bry_credit_fv.sv bry_frame_fv.sv
 hierarchy -auto-top
 proc
@@ -90,6 +90,7 @@ frame_cover: chformal -assert -remove
 ../rtl/bry_unpack_place_control.sv
 ../rtl/bry_unpack_place_data.sv
 ../rtl/bry_unpack_place.sv
+../rtl/bry_unpack_credit.sv
 ../rtl/bry_unpack.sv
 bry_fv_channel.sv
 bry_fv_count.sv

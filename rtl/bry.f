@@ -55,6 +55,7 @@ rtl/bry_unpack_parse.sv
 rtl/bry_unpack_place_control.sv
 rtl/bry_unpack_place_data.sv
 rtl/bry_unpack_place.sv
+rtl/bry_unpack_credit.sv
 rtl/bry_unpack.sv
 rtl/bry_lsm_counter.sv
 rtl/bry_lsm_regs.sv

@@ -60,3 +60,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_pack.sv" -match "*'in_use'*"
 // Row choices of bry_pack, read by bry_pack_sva and bry_pack_cov
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_pack.sv" -match "*'issue'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_pack.sv" -match "*'take_*'*"
+
+// Receive buffer room and occupancy of bry_unpack, read by bry_unpack_sva and
+// bry_link_credit_sva. Credits already guarantee room for every push.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_unpack.sv" -match "*'*_room'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_unpack.sv" -match "*'*_count'*"

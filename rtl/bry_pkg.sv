@@ -164,6 +164,12 @@ package bry_pkg;
     msg_tag_e               tag;    // 2:0
   } w_msg_hdr_t;
 
+  // Handshake of one stream, as a monitor sees it
+  typedef struct packed {
+    logic valid;
+    logic ready;
+  } handshake_t;
+
   // Replay and reorder row: the sequence number sits in slot 7 of row 1
   localparam int unsigned RowSeqLsb = 7 * SlotW;
 

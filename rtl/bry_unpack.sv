@@ -200,34 +200,19 @@ module bry_unpack #(
       .count    (b_count)
   );
 
-  // Room and occupancy are read only by the bound checker and the formal
-  // harness, because credits already guarantee room for every push.
-  logic buffers_unused;
+  // Count freed entries for the credit returns
+  bry_unpack_credit u_credit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (link.clear),
+      .r_out ({r_out.valid, r_out.ready}),
+      .w_out ({w_out.valid, w_out.ready}),
+      .aw_out({aw_out.valid, aw_out.ready}),
+      .ar_out({ar_out.valid, ar_out.ready}),
+      .b_out ({b_out.valid, b_out.ready}),
+      .freed (credit.freed)
+  );
 
-  assign buffers_unused = ^{r_room, r_count, w_room, w_count, aw_room, aw_count, ar_room, ar_count,
-                            b_room, b_count};
-
-  // Count freed entries
-  logic [Channels-1:0] freed_inc;
-  logic [Channels-1:0][CreditW-1:0] freed_q;
-
-  assign freed_inc[ChR]  = r_out.valid && r_out.ready;
-  assign freed_inc[ChW]  = w_out.valid && w_out.ready;
-  assign freed_inc[ChAw] = aw_out.valid && aw_out.ready;
-  assign freed_inc[ChAr] = ar_out.valid && ar_out.ready;
-  assign freed_inc[ChB]  = b_out.valid && b_out.ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || link.clear) begin
-      freed_q <= '0;
-    end else begin
-      for (int ch = 0; ch < Channels; ch++) begin
-        freed_q[ch] <= freed_q[ch] + CreditW'(freed_inc[ch]);
-      end
-    end
-  end
-
-  assign credit.freed = freed_q;
   assign evt.unpack_proto_err = proto_err;
 
 endmodule
