@@ -189,9 +189,10 @@ are laid out in the parts that it lists, each named as the ``UNIT``.
        ``bry_replay_send`` (13,201 with 8 fakeram7_256x256),
        ``bry_replay_free`` (11,263)
    * - ``bry_axi_sub``
-     - 55,412
+     - 55,387
      - ``bry_axi_sub_wstage`` (13,641), ``bry_axi_sub_wtab`` (13,163),
-       ``bry_axi_sub_rtab`` (21,400), ``bry_axi_sub_axq`` (2,511)
+       ``bry_axi_sub_rtab`` (21,400), ``bry_axi_sub_axq`` (2,511),
+       ``bry_axi_sub_ctrl`` (365)
    * - ``bry_pack``
      - 58,644
      - ``bry_pack_slice0`` (27,927), ``bry_pack_slice1`` (25,073),
@@ -202,10 +203,12 @@ parameters, so the one layout ``bry_unpack_axq`` stands for both. The
 freed-entry counters that return credit are in ``bry_unpack_credit``.
 The AW and AR staging FIFOs of ``bry_axi_sub`` are likewise laid out once as
 ``bry_axi_sub_axq``. Its wrapper repeats the staging depth of 4, because that
-value is local to ``bry_axi_sub``. The burst legality checks and the ready
-and local completion logic of ``bry_axi_sub`` (412 cells) are in no part.
+value is local to ``bry_axi_sub``. The burst legality checks, the ready and
+local completion logic and the illegal-burst pulse of ``bry_axi_sub`` are in
+``bry_axi_sub_ctrl``.
 Each part was synthesized alone and taken through pin placement, with every
-pin placed, except ``bry_unpack_credit``, which has only been synthesized.
+pin placed, except ``bry_unpack_credit`` and ``bry_axi_sub_ctrl``, which have
+only been synthesized.
 
 ``bry_pack`` is laid out as its row decision and two datapath slices.
 ``bry_pack_select`` finds the staged runs, counts and checks credit, chooses

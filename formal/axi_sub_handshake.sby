@@ -22,7 +22,7 @@ cover: smtbmc yices
 read_slang -D SYNTHESIS --top bry_axi_sub_fv \
   bry_pkg.sv bry_ax_if.sv bry_b_if.sv bry_r_if.sv bry_wstage_if.sv bry_link_if.sv bry_event_if.sv \
   bry_ram_1r1w.sv bry_fifo.sv bry_skid.sv \
-  bry_axi_sub_first.sv bry_axi_sub_legal.sv bry_axi_sub_order.sv bry_axi_sub_rtab.sv \
+  bry_axi_sub_first.sv bry_axi_sub_legal.sv bry_axi_sub_ctrl.sv bry_axi_sub_order.sv bry_axi_sub_rtab.sv \
   bry_axi_sub_wtab.sv bry_axi_sub_wstage.sv bry_axi_sub.sv \
   bry_fv_queue.sv bry_axi_sub_fv.sv
 prep -flatten -top bry_axi_sub_fv
@@ -50,6 +50,7 @@ rlast: chformal -assert -remove */a_r_hold */a_b_hold */a_b_after_wlast */a_w_af
 ../rtl/prim/bry_skid.sv
 ../rtl/bry_axi_sub_first.sv
 ../rtl/bry_axi_sub_legal.sv
+../rtl/bry_axi_sub_ctrl.sv
 ../rtl/bry_axi_sub_order.sv
 ../rtl/bry_axi_sub_rtab.sv
 ../rtl/bry_axi_sub_wtab.sv

@@ -21,6 +21,7 @@ rtl/prim/bry_fifo.sv
 rtl/prim/bry_fifo_2w.sv
 rtl/prim/bry_skid.sv
 rtl/bry_axi_sub_legal.sv
+rtl/bry_axi_sub_ctrl.sv
 rtl/bry_axi_sub_first.sv
 rtl/bry_axi_sub_order.sv
 rtl/bry_axi_sub_rtab.sv

@@ -64,8 +64,6 @@ module bry_axi_sub #(
   logic                         link_open;
   axi_ax_t                      aw_req;
   axi_ax_t                      ar_req;
-  logic                         aw_illegal;
-  logic                         ar_illegal;
   logic                         aw_fire;
   logic                         ar_fire;
   logic                         aw_local;
@@ -78,6 +76,8 @@ module bry_axi_sub #(
   logic    [ReqStageCountW-1:0] ar_stage_count;
   logic                         w_stage_push;
   logic                         w_stage_ready;
+  logic                         aw_stage_push;
+  logic                         ar_stage_push;
   logic    [         OwedW-1:0] illegal_owed_q;
   logic                         illegal_pulse_q;
 
@@ -111,32 +111,39 @@ module bry_axi_sub #(
           id: s_axi_arid
       };
 
-  // Check burst legality
-  bry_axi_sub_legal u_aw_legal (
-      .page_offset(s_axi_awaddr[PageBits-1:0]),
-      .len        (s_axi_awlen),
-      .size       (s_axi_awsize),
-      .burst      (s_axi_awburst),
-      .illegal    (aw_illegal)
+  // Check legality, accept requests and pulse on illegal bursts
+  bry_axi_sub_ctrl #(
+      .MaxOutstanding(MaxOutstanding)
+  ) u_ctrl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear),
+      .link_open      (link_open),
+      .s_axi_awvalid  (s_axi_awvalid),
+      .s_axi_awready  (s_axi_awready),
+      .s_axi_awaddr   (s_axi_awaddr[PageBits-1:0]),
+      .s_axi_awlen    (s_axi_awlen),
+      .s_axi_awsize   (s_axi_awsize),
+      .s_axi_awburst  (s_axi_awburst),
+      .s_axi_arvalid  (s_axi_arvalid),
+      .s_axi_arready  (s_axi_arready),
+      .s_axi_araddr   (s_axi_araddr[PageBits-1:0]),
+      .s_axi_arlen    (s_axi_arlen),
+      .s_axi_arsize   (s_axi_arsize),
+      .s_axi_arburst  (s_axi_arburst),
+      .aw_table_full  (aw_table_full),
+      .ar_table_full  (ar_table_full),
+      .aw_stage_ready (aw_stage_ready),
+      .ar_stage_ready (ar_stage_ready),
+      .aw_fire        (aw_fire),
+      .ar_fire        (ar_fire),
+      .aw_local       (aw_local),
+      .ar_local       (ar_local),
+      .aw_stage_push  (aw_stage_push),
+      .ar_stage_push  (ar_stage_push),
+      .illegal_owed_q (illegal_owed_q),
+      .illegal_pulse_q(illegal_pulse_q)
   );
-
-  bry_axi_sub_legal u_ar_legal (
-      .page_offset(s_axi_araddr[PageBits-1:0]),
-      .len        (s_axi_arlen),
-      .size       (s_axi_arsize),
-      .burst      (s_axi_arburst),
-      .illegal    (ar_illegal)
-  );
-
-  // Accept a request when its table and staging have room
-  assign s_axi_awready = rst_n && !aw_table_full && aw_stage_ready;
-  assign s_axi_arready = rst_n && !ar_table_full && ar_stage_ready;
-  assign aw_fire = s_axi_awvalid && s_axi_awready;
-  assign ar_fire = s_axi_arvalid && s_axi_arready;
-
-  // Complete locally when illegal, when the link is closed or in the clear cycle
-  assign aw_local = aw_illegal || !link_open || clear;
-  assign ar_local = ar_illegal || !link_open || clear;
 
   // Stage remote requests for the packer
   bry_fifo #(
@@ -146,7 +153,7 @@ module bry_axi_sub #(
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .in_valid (aw_fire && !aw_local),
+      .in_valid (aw_stage_push),
       .in_ready (aw_stage_ready),
       .in_data  (aw_req),
       .out_valid(aw_stage.valid),
@@ -162,7 +169,7 @@ module bry_axi_sub #(
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .in_valid (ar_fire && !ar_local),
+      .in_valid (ar_stage_push),
       .in_ready (ar_stage_ready),
       .in_data  (ar_req),
       .out_valid(ar_stage.valid),
@@ -226,18 +233,6 @@ module bry_axi_sub #(
       .rresp      (s_axi_rresp),
       .rlast      (s_axi_rlast)
   );
-
-  // Pulse once per illegal burst. An illegal AW and AR in one cycle owe a second pulse.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      illegal_owed_q  <= '0;
-      illegal_pulse_q <= 1'b0;
-    end else begin
-      illegal_owed_q <= illegal_owed_q + OwedW'(aw_fire && aw_illegal)
-          + OwedW'(ar_fire && ar_illegal) - OwedW'(illegal_owed_q != '0);
-      illegal_pulse_q <= (illegal_owed_q != '0);
-    end
-  end
 
   assign evt.illegal_burst = illegal_pulse_q;
 

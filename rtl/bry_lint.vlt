@@ -65,3 +65,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_pack.sv" -match "*'take_*'*"
 // bry_link_credit_sva. Credits already guarantee room for every push.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_unpack.sv" -match "*'*_room'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_unpack.sv" -match "*'*_count'*"
+
+// bry_axi_sub_owed_sva bounds the owed illegal-burst pulses
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_axi_sub.sv" -match "*'illegal_owed_q'*"
