@@ -232,38 +232,42 @@ are laid out in the parts that it lists, each named as the ``UNIT``.
      - ``bry_protect_tx`` (31,766), ``bry_protect_rx_syndrome`` (16,086),
        ``bry_protect_rx_correct`` (17,133), ``bry_protect_rx_check`` (23,587)
    * - ``bry_unpack``
-     - 231,300
+     - 229,211
      - ``bry_unpack_parse`` (33,900), ``bry_unpack_place_control`` (4,390),
        ``bry_unpack_place_data`` (22,977, laid out once for both slices),
        ``bry_unpack_rbuf`` (35,627), ``bry_unpack_wbuf`` (39,620),
-       ``bry_unpack_axq`` (31,656), ``bry_unpack_bq`` (4,166)
+       ``bry_unpack_axq`` (31,656), ``bry_unpack_bq`` (4,166),
+       ``bry_unpack_credit`` (223)
    * - ``bry_replay``
      - 66,478
      - ``bry_replay_entry`` (24,313), ``bry_replay_valid`` (14,743),
        ``bry_replay_send`` (13,201 with 8 fakeram7_256x256),
        ``bry_replay_free`` (11,263)
    * - ``bry_axi_sub``
-     - 55,412
+     - 55,387
      - ``bry_axi_sub_wstage`` (13,641), ``bry_axi_sub_wtab`` (13,163),
-       ``bry_axi_sub_rtab`` (21,400), ``bry_axi_sub_axq`` (2,511)
+       ``bry_axi_sub_rtab`` (21,400), ``bry_axi_sub_axq`` (2,511),
+       ``bry_axi_sub_ctrl`` (365)
    * - ``bry_pack``
-     - 58,075
+     - 58,644
      - ``bry_pack_slice0`` (27,927), ``bry_pack_slice1`` (25,073),
-       ``bry_pack_select`` (3,714)
+       ``bry_pack_select`` (5,302)
 
 The AW and AR queues of ``bry_unpack`` are the same module with the same
-parameters, so the one layout ``bry_unpack_axq`` stands for both. The credit
-counters of ``bry_unpack`` (1,447 cells with the queue glue) are in no part.
+parameters, so the one layout ``bry_unpack_axq`` stands for both. The
+freed-entry counters that return credit are in ``bry_unpack_credit``.
 The AW and AR staging FIFOs of ``bry_axi_sub`` are likewise laid out once as
 ``bry_axi_sub_axq``. Its wrapper repeats the staging depth of 4, because that
-value is local to ``bry_axi_sub``. The burst legality checks and the ready
-and local completion logic of ``bry_axi_sub`` (412 cells) are in no part.
+value is local to ``bry_axi_sub``. The burst legality checks, the ready and
+local completion logic and the illegal-burst pulse of ``bry_axi_sub`` are in
+``bry_axi_sub_ctrl``.
 Each part was synthesized alone and taken through pin placement, with every
-pin placed.
+pin placed, except ``bry_unpack_credit`` and ``bry_axi_sub_ctrl``, which have
+only been synthesized.
 
 ``bry_pack`` is laid out as its row decision and two datapath slices.
-``bry_pack_select`` finds the staged runs, checks credit, chooses the
-messages of each row, and holds the slot sources of the second stage, the
+``bry_pack_select`` finds the staged runs, counts and checks credit, chooses
+the messages of each row, and holds the slot sources of the second stage, the
 registered headers and the flit handshake with ``bry_replay``. Each
 ``bry_pack_slice`` holds half of the bits of every slot (bits 63:0 in
 ``bry_pack_slice0``, bits 127:64 in ``bry_pack_slice1``) with its own
@@ -273,12 +277,11 @@ and seven control bits go to both. The row decision places the headers in
 their slot positions, and a slice receives only the header bits that can be
 set in its range (64 per slot in the lower slice, 24 in the upper), because
 the hierarchical synthesis does not carry constants across a part boundary.
-The credit counters of ``bry_pack`` (706 cells) are in no part. In the
-synthesis step of ``make pnr UNIT=bry_pack`` the split unit has 58,075
-cells of 8,157 um2, against 64,382 cells of 8,025 um2 before the split, so
-it has fewer but larger cells and 1.6% more area. The part counts in the
+In the synthesis step of ``make pnr UNIT=bry_pack`` the split unit has
+58,644 cells of 8,196 um2, against 64,382 cells of 8,025 um2 before the
+split, so it has fewer but larger cells and 2.1% more area. The part counts in the
 table come from ``make pnr UNIT=bry_pack_select`` (and ``_slice0``,
-``_slice1``). The parts have 1,089, 2,176 and 1,856 port pins, so each die
+``_slice1``). The parts have 1,043, 2,176 and 1,856 port pins, so each die
 is sized from the utilization, and they have not yet been taken through pin
 placement.
 

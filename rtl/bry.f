@@ -21,6 +21,7 @@ rtl/prim/bry_fifo.sv
 rtl/prim/bry_fifo_2w.sv
 rtl/prim/bry_skid.sv
 rtl/bry_axi_sub_legal.sv
+rtl/bry_axi_sub_ctrl.sv
 rtl/bry_axi_sub_first.sv
 rtl/bry_axi_sub_order.sv
 rtl/bry_axi_sub_rtab.sv
@@ -55,6 +56,7 @@ rtl/bry_unpack_parse.sv
 rtl/bry_unpack_place_control.sv
 rtl/bry_unpack_place_data.sv
 rtl/bry_unpack_place.sv
+rtl/bry_unpack_credit.sv
 rtl/bry_unpack.sv
 rtl/bry_lsm_counter.sv
 rtl/bry_lsm_regs.sv
