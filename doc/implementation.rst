@@ -356,9 +356,11 @@ floorplan) and 257 on ``bry_reorder`` (39,837).
 Layout results
 ~~~~~~~~~~~~~~
 
-Every row targets a routed layout at 320 MHz with no DRC violation and no
-negative slack at WC and BC. The later rows also target no slew or
-capacitance violation.
+Every row targets a routed layout at 320 MHz with no DRC violation, no
+negative slack and no slew or capacitance violation at WC and BC, with the
+port timing above. Each part was laid out from the present RTL with the
+present settings, and every figure comes from the run that its make target
+names.
 
 .. list-table::
    :header-rows: 1
@@ -368,18 +370,79 @@ capacitance violation.
      - Measured
      - Make target
    * - ``bry_lsm``
-     - Pass with the present settings: routed (15,027 nets), 0 DRC, setup
-       WNS +1,050.7 ps at WC (TNS 0) and +1,489.5 ps at BC, hold +10.5 ps at
-       WC and +12.6 ps at BC, 13,775 cells, 0 slew and capacitance
-       violations, 1 h 08 min, peak 5.4 GB.
+     - Pass on a die of 93 um (18% utilization, placement density 0.35):
+       routed (26,264 nets), 0 DRC, setup WNS +1,031.7 ps at WC (TNS 0) and
+       +1,470.0 ps at BC, hold +9.4 ps at WC and +10.2 ps at BC (TNS 0),
+       25,423 cells with 11,988 hold buffers (11,975 after the clock tree
+       and 13 after global routing), 0 slew and capacitance violations, 41
+       min in the flow's logs, peak 7.9 GB. 1,082 inputs and 1,061 outputs
+       are timed from the ``clk`` port. The first attempt, at 30% utilization
+       and density 0.55, stopped in global routing with 25,500 overflowed
+       resources after 9,276 hold buffers.
      - ``make pnr UNIT=bry_lsm``
+   * - ``bry_axi_sub_axq``
+     - Pass: routed (2,990 nets), 0 DRC, setup WNS +1,776.6 ps at WC (TNS 0)
+       and +1,867.1 ps at BC, hold +37.1 ps at WC and +18.0 ps at BC (TNS
+       0), 3,271 cells with 480 hold buffers, 0 slew and capacitance
+       violations, 10 min, peak 1.9 GB. 86 inputs are timed from the ``clk``
+       port.
+     - ``make pnr UNIT=bry_axi_sub_axq``
+   * - ``bry_axi_sub_wtab``
+     - Pass: routed (12,826 nets), 0 DRC, setup WNS +356.7 ps at WC (TNS 0)
+       and +1,410.1 ps at BC, hold +44.1 ps at WC and +28.5 ps at BC (TNS
+       0), 13,871 cells with 64 hold buffers, 0 slew and capacitance
+       violations, 38 min, peak 5.2 GB. 12 inputs and 12 outputs are timed
+       from the ``clk`` port.
+     - ``make pnr UNIT=bry_axi_sub_wtab``
+   * - ``bry_axi_sub_ctrl``
+     - Pass: routed (474 nets), 0 DRC, setup WNS +1,369.1 ps at WC (TNS 0)
+       and +1,634.5 ps at BC, hold +33.0 ps at WC and +25.2 ps at BC (TNS
+       0), 501 cells, 0 slew and capacitance violations, 1 min, peak 1.1 GB.
+       53 inputs and 2 outputs are timed from the ``clk`` port.
+     - ``make pnr UNIT=bry_axi_sub_ctrl``
+   * - ``bry_pack_select``
+     - Pass, with the credit counters: routed (6,385 nets), 0 DRC, setup WNS
+       +226.9 ps at WC (TNS 0) and +1,078.0 ps at BC, hold +16.0 ps at WC
+       and +13.7 ps at BC (TNS 0), 6,562 cells with 290 hold buffers, 0 slew
+       and capacitance violations, 13 min, peak 2.8 GB.
+     - ``make pnr UNIT=bry_pack_select``
+   * - ``bry_unpack_credit``
+     - Pass: routed (296 nets), 0 DRC, setup WNS +2,213.4 ps at WC (TNS 0)
+       and +2,365.9 ps at BC, hold +47.4 ps at WC and +34.1 ps at BC (TNS
+       0), 368 cells, 0 slew and capacitance violations, 1 min, peak 1.2 GB.
+     - ``make pnr UNIT=bry_unpack_credit``
+   * - ``bry_replay_ctrl``
+     - Pass: routed (3,655 nets), 0 DRC, setup WNS +1,047.1 ps at WC (TNS 0)
+       and +1,518.2 ps at BC, hold +14.6 ps at WC and +17.1 ps at BC (TNS
+       0), 3,785 cells with 4 hold buffers, 0 slew and capacitance
+       violations, 5 min, peak 2.2 GB.
+     - ``make pnr UNIT=bry_replay_ctrl``
+
+Layouts with the earlier port timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs below timed every port of a part from the clock pin of one of its
+registers, including ``rst_n`` and the pins that carry the block's PHY, AXI
+and APB ports, so the hold of those ports was never checked. They count
+toward no release, and each of these parts is to be laid out again. Their
+figures remain a guide to what each part needs. Every row targets a routed
+layout at 320 MHz with no DRC violation and no negative slack at WC and BC.
+The later rows also target no slew or capacitance violation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 64 20
+
+   * - Unit
+     - Measured
+     - Make target
    * - ``bry_unpack_bq``
      - Pass: routed (3,977 nets), 0 DRC, setup WNS +1,761.4 ps at WC (TNS 0)
        and +1,819.4 ps at BC, hold +61.9 ps at WC and +39.8 ps at BC, 4,393
        cells, 0 slew and capacitance violations, 16 min, peak 2.7 GB.
      - ``make pnr UNIT=bry_unpack_bq``
    * - ``bry_unpack_axq``
-     - Pass with the present settings (pins two tracks apart, 30%
+     - Pass (pins two tracks apart, 30%
        utilization, 10% slew and capacitance margin): routed (29,925 nets),
        0 DRC after 5 detailed-routing iterations (7,337 violations after the
        first), setup WNS +1,370.7 ps at WC (TNS 0) and +1,779.1 ps at BC,
@@ -387,7 +450,7 @@ capacitance violation.
        and capacitance violations at WC and BC, 37 min, peak 11.5 GB.
      - ``make pnr UNIT=bry_unpack_axq``
    * - ``bry_unpack_parse``
-     - Pass with the present settings (die sized from its 3,872 port pins,
+     - Pass (die sized from its 3,872 port pins,
        140 um square, pins two tracks apart, 10% slew and capacitance
        margin): routed (38,240 nets), 0 DRC after 8 detailed-routing
        iterations (9,021 violations after the first, 974 after the second),
@@ -411,28 +474,8 @@ capacitance violation.
        utilization, did not finish detailed routing (6,800 violations 40%
        into the second pass at 16.5 GB when stopped for time).
      - ``make pnr UNIT=bry_axi_mgr``
-   * - ``bry_axi_sub_axq``
-     - Pass with the present settings (30% utilization, pins two tracks
-       apart, 10% slew and capacitance margin): routed (2,510 nets), 0 DRC,
-       setup WNS +1,778.8 ps at WC (TNS 0) and +1,829.2 ps at BC, hold
-       +44.7 ps at WC and +32.3 ps at BC (TNS 0), 2,791 cells, no macro, 0
-       slew and capacitance violations at WC and BC, 15 min in the flow's
-       logs (17 min 32 s wall clock by ``time -v``), peak 2.5 GB (2.7 GB
-       resident), beside a CI run.
-     - ``make pnr UNIT=bry_axi_sub_axq``
-   * - ``bry_axi_sub_wtab``
-     - Pass with the present settings (30% utilization, pins two tracks
-       apart, 10% slew and capacitance margin): routed (12,762 nets), 0 DRC
-       after 5 detailed-routing iterations (3,271 violations after the
-       first), setup WNS +350.6 ps at WC (TNS 0) and +1,397.6 ps at BC, hold
-       +43.5 ps at WC and +27.9 ps at BC (TNS 0), 13,807 cells, no macro, 0
-       slew and capacitance violations at WC and BC, 1 h 15 min in the
-       flow's logs (1 h 17 min 31 s wall clock), peak 5.7 GB (6.0 GB
-       resident), on a machine loaded to about 19 by a CI run and other
-       builds.
-     - ``make pnr UNIT=bry_axi_sub_wtab``
    * - ``bry_axi_sub_wstage``
-     - Pass with the present settings (30% utilization, pins two tracks
+     - Pass (30% utilization, pins two tracks
        apart, 10% slew and capacitance margin): routed (19,660 nets), 0 DRC
        after 5 detailed-routing iterations (5,213 violations after the
        first), setup WNS +1,338.3 ps at WC (TNS 0) and +1,766.4 ps at BC,
@@ -442,7 +485,7 @@ capacitance violation.
        clock), peak 11.5 GB (12.0 GB resident).
      - ``make pnr UNIT=bry_axi_sub_wstage``
    * - ``bry_axi_sub_rtab``
-     - Pass with the present settings (30% utilization, pins two tracks
+     - Pass (30% utilization, pins two tracks
        apart, 10% slew and capacitance margin): routed (22,526 nets), 0 DRC
        after 6 detailed-routing iterations (7,425 violations after the
        first), setup WNS +520.8 ps at WC (TNS 0) and +1,413.3 ps at BC, hold
@@ -475,7 +518,7 @@ capacitance violation.
        clock).
      - ``make pnr UNIT=bry_protect_rx_correct``
    * - ``bry_replay_free``
-     - Pass with the present settings (30% utilization, pins two tracks
+     - Pass (30% utilization, pins two tracks
        apart, 10% slew and capacitance margin): routed (10,623 nets), 0 DRC
        after 5 detailed-routing iterations (2,698 violations after the
        first), setup WNS +1,294.5 ps at WC (TNS 0) and +1,896.4 ps at BC,
@@ -485,7 +528,7 @@ capacitance violation.
        (5.9 GB resident).
      - ``make pnr UNIT=bry_replay_free``
    * - ``bry_replay_valid``
-     - First attempt, with the present settings (30% utilization, pins two
+     - First attempt (30% utilization, pins two
        tracks apart, 10% slew and capacitance margin, no setup margin):
        routed (13,951 nets), 0 DRC after 7 detailed-routing iterations (8,621
        violations after the first), but setup WNS -6.3 ps at WC (TNS -14.3
@@ -522,18 +565,8 @@ capacitance violation.
        The second attempt needs a floorplan of its own for the macros, like
        that of ``bry_unpack_rbuf``.
      - ``make pnr UNIT=bry_replay_send``
-   * - ``bry_pack_select``
-     - Pass with the present settings (30% utilization, pins two tracks
-       apart, 10% slew and capacitance margin): routed (4,946 nets), 0 DRC
-       after 4 detailed-routing iterations (1,279 violations after the
-       first), setup WNS +346.6 ps at WC (TNS 0) and +1,132.9 ps at BC, hold
-       +11.1 ps at WC and +16.7 ps at BC (TNS 0), 5,028 cells with 160 hold
-       buffers, no macro, 0 slew and capacitance violations at WC and BC, 9
-       min in the flow's logs (10 min 21 s wall clock), peak 3.1 GB (3.3 GB
-       resident).
-     - ``make pnr UNIT=bry_pack_select``
    * - ``bry_protect_rx_check``
-     - First attempt, with the present settings (30% utilization, pins two
+     - First attempt (30% utilization, pins two
        tracks apart, 10% slew and capacitance margin): routed (29,131 nets),
        0 DRC after 5 detailed-routing iterations (6,471 violations after the
        first), setup WNS +1,380.7 ps at WC (TNS 0) and +1,988.6 ps at BC,

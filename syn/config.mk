@@ -19,10 +19,11 @@ export BRY_BOUNDARY_PORTS = *
 BRY_LAYOUT_PARTS = bry_lsm bry_axi_mgr bry_reorder bry_protect_tx bry_protect_rx_syndrome \
                    bry_protect_rx_correct bry_protect_rx_check bry_unpack_parse \
                    bry_unpack_place_control bry_unpack_place_data bry_unpack_rbuf \
-                   bry_unpack_wbuf bry_unpack_axq bry_unpack_bq bry_replay_entry \
-                   bry_replay_valid bry_replay_send bry_replay_free bry_axi_sub_wstage \
-                   bry_axi_sub_wtab bry_axi_sub_rtab bry_axi_sub_axq bry_pack_slice0 \
-                   bry_pack_slice1 bry_pack_select
+                   bry_unpack_wbuf bry_unpack_axq bry_unpack_bq bry_unpack_credit \
+                   bry_replay_entry bry_replay_valid bry_replay_send bry_replay_free \
+                   bry_replay_ctrl bry_axi_sub_wstage bry_axi_sub_wtab bry_axi_sub_rtab \
+                   bry_axi_sub_axq bry_axi_sub_ctrl bry_pack_slice0 bry_pack_slice1 \
+                   bry_pack_select
 
 # Lay out one unit through its flat-port wrapper (BRY_UNIT=bry_lsm)
 ifneq ($(BRY_UNIT),)
