@@ -56,12 +56,11 @@ times it with OpenSTA.
    * - Synthesis of ``bry_replay`` alone at WC and BC, present RTL
      - no negative setup slack, hold checked
      - The synthesis step of the ``bry_replay`` layout flow, timed with
-       ``syn/sta.tcl``: 66,478 cells (68,842 before its split into
-       submodules), setup +253.5 ps at WC (TNS 0, on the resend scan,
-       +343.2 ps before the split, because the flow keeps the new module
-       boundaries), hold -3.2 ps at BC before buffering (TNS -1,921.2 ps),
-       only on input ports into replay RAM write pins, the class left to the
-       hold repair of layout.
+       ``syn/sta.tcl``: 66,994 cells (68,842 before its split into parts),
+       setup +367.3 ps at WC (TNS 0, on the resend scan into
+       ``scan_found2_q`` of ``bry_replay_ctrl``), hold -5.7 ps at BC before
+       buffering (TNS -3,983.9 ps), the worst on input ports into replay RAM
+       write pins, the class left to the hold repair of layout.
      - The synthesis step of ``make pnr UNIT=bry_replay``, then
        ``syn/sta.tcl`` run by hand at WC and BC
    * - Synthesis of the ``bry_replay`` layout parts
@@ -69,12 +68,13 @@ times it with OpenSTA.
      - ``bry_replay_valid`` 14,743 cells, 66 port pins, setup +497.6 ps at
        WC, hold +36.3 ps at BC. ``bry_replay_entry`` 24,313, 98 pins,
        +1,469.2 ps, +51.1 ps. ``bry_replay_free`` 11,263, 22 pins,
-       +1,972.8 ps, +21.1 ps. ``bry_replay_send`` 13,201 with 8 macros,
-       2,101 pins, +1,561.2 ps, hold -3.2 ps at BC (TNS -1,208.1 ps, input
-       ports into RAM write pins).
+       +1,972.8 ps, +21.1 ps. ``bry_replay_send`` 13,183 with 8 macros,
+       2,101 pins, +1,571.2 ps, hold -5.7 ps at BC (TNS -2,043.8 ps, input
+       ports into RAM write pins). ``bry_replay_ctrl`` 3,409, 374 pins,
+       +1,156.2 ps, +12.1 ps.
      - The synthesis step of ``make pnr UNIT=bry_replay_valid`` (and
-       ``_entry``, ``_free``, ``_send``), then ``syn/sta.tcl`` run by hand at
-       WC and BC
+       ``_entry``, ``_free``, ``_send``, ``_ctrl``), then ``syn/sta.tcl`` run
+       by hand at WC and BC
 
 The netlist is not buffered before placement. It therefore has 402 slew and
 94 capacitance violations, and hold at the fast corner is negative (-30 ps)
@@ -183,10 +183,10 @@ are laid out in the parts that it lists, each named as the ``UNIT``.
        ``bry_unpack_rbuf`` (35,627), ``bry_unpack_wbuf`` (39,620),
        ``bry_unpack_axq`` (31,656), ``bry_unpack_bq`` (4,166)
    * - ``bry_replay``
-     - 66,478
+     - 66,994
      - ``bry_replay_entry`` (24,313), ``bry_replay_valid`` (14,743),
-       ``bry_replay_send`` (13,201 with 8 fakeram7_256x256),
-       ``bry_replay_free`` (11,263)
+       ``bry_replay_send`` (13,183 with 8 fakeram7_256x256),
+       ``bry_replay_free`` (11,263), ``bry_replay_ctrl`` (3,409)
    * - ``bry_axi_sub``
      - 55,412
      - ``bry_axi_sub_wstage`` (13,641), ``bry_axi_sub_wtab`` (13,163),
@@ -238,7 +238,10 @@ assembly cost much less, 1,358 more cells in the lower slice (29,285 against
 27,927) and no more area. Both figures come from the same synthesis step on
 a copy of the RTL changed that way.
 
-``bry_replay`` is laid out at its default depth of 256 flits in four parts.
+``bry_replay`` is laid out at its default depth of 256 flits in five parts.
+``bry_replay_ctrl`` holds the sequencing, the ACK and NAK tracking, the SACK
+walk, the resend choice, the holdoff and timeout timers, the registered scan
+results, the slot state, the transmit header and the event outputs.
 ``bry_replay_valid`` holds the valid bit of each sequence and the resend
 scan over them, ``bry_replay_entry`` the replay entry of each sequence,
 ``bry_replay_free`` the free list, and
@@ -246,12 +249,20 @@ scan over them, ``bry_replay_entry`` the replay entry of each sequence,
 transmit rows. The replay SRAM stays an instance of ``bry_replay``, because
 the ``seq_order`` proof reads it by that path, so the wrapper of
 ``bry_replay_send`` connects its own copy as ``bry_replay`` does, and the
-part is laid out with its 8 macros. The sequencing, ACK and NAK tracking,
-resend choice and timers of ``bry_replay`` (3,252 cells) are in no part.
-Some outputs of the parts (the entry map, the free list state and the
-holding register) are read only by the bound checkers and the proofs, which
-find them by name in ``bry_replay``. Synthesis removes them, and lint
-waives each of them by name in ``rtl/bry_lint.vlt``. At
+part is laid out with its 8 macros. ``bry_replay`` itself contains only the
+five parts, the SRAM and the nets between them. Some outputs of the parts
+(the sequence, header check and resend state of ``bry_replay_ctrl``, the
+entry map, the free list state and the holding register) are read only by
+the bound checkers and the proofs, which find them by name in
+``bry_replay``. The layout wrappers leave them open, and lint waives each of
+them by name in ``rtl/bry_lint.vlt``. The resend scan path starts at the
+cumulative ack register in ``bry_replay_ctrl``, runs through the scan of
+``bry_replay_valid`` and ends at ``scan_found2_q`` back in
+``bry_replay_ctrl``. Each part times its own stretch against a fifth of the
+period at its pins, but after synthesis the stretch in ``bry_replay_ctrl``
+alone reaches its ``scan_index`` pin 1,344 ps after the clock at WC. The
+part layouts therefore do not bound this path, and only the synthesis of the
+whole unit times it (+367.3 ps at WC). At
 128 flits the unit would still have 54,845 cells, because the send window,
 and so the entry map and the scan, stay at 256.
 ``bry_protect_rx`` (56,871 cells) is laid out as its three pipeline
@@ -538,7 +549,7 @@ capacitance violation.
 Open layout work
 ~~~~~~~~~~~~~~~~
 
-Of the 25 layout units, ``bry_lsm``, ``bry_axi_mgr``, ``bry_unpack_bq``,
+Of the 26 layout units, ``bry_lsm``, ``bry_axi_mgr``, ``bry_unpack_bq``,
 ``bry_unpack_axq``, ``bry_unpack_parse``, the four parts of ``bry_axi_sub``,
 ``bry_protect_rx_syndrome``, ``bry_protect_rx_correct``, ``bry_replay_free``,
 ``bry_replay_valid`` and ``bry_pack_select`` pass. ``bry_axi_mgr`` closed on
@@ -566,7 +577,7 @@ its second, with the setup margin. The other units stand as follows:
 - The first attempt at ``bry_protect_rx_check`` routed with 0 DRC and no
   negative slack, but left 4 slew violations at WC in its CRC (worst 324.4
   ps against 320 ps).
-- ``bry_replay_entry``, ``bry_unpack_wbuf``, the
+- ``bry_replay_entry``, ``bry_replay_ctrl``, ``bry_unpack_wbuf``, the
   two parts of ``bry_unpack_place`` and the two bit slices of ``bry_pack``
   have not been laid out.
 

@@ -34,7 +34,7 @@ frame_cover: read_slang -D SYNTHESIS --top bry_frame_fv \
   bry_release_if.sv bry_credit_if.sv bry_ram_1r1w.sv bry_ram_1rw.sv bry_fifo.sv bry_fifo_2w.sv \
   bry_pack_pkg.sv bry_pack_select.sv bry_pack_slice.sv bry_pack.sv \
   bry_replay_scan.sv bry_replay_valid.sv bry_replay_entry.sv bry_replay_free.sv \
-  bry_replay_send.sv bry_replay.sv bry_reorder.sv \
+  bry_replay_send.sv bry_replay_ctrl.sv bry_replay.sv bry_reorder.sv \
   bry_unpack_parse.sv bry_unpack_place_control.sv bry_unpack_place_data.sv bry_unpack_place.sv \
   bry_unpack.sv \
   bry_fv_channel.sv bry_fv_count.sv bry_fv_mark.sv bry_fv_rxbuf.sv bry_link_fv_core.sv bry_credit_fv.sv bry_frame_fv.sv
@@ -84,6 +84,7 @@ frame_cover: chformal -assert -remove
 ../rtl/bry_replay_entry.sv
 ../rtl/bry_replay_free.sv
 ../rtl/bry_replay_send.sv
+../rtl/bry_replay_ctrl.sv
 ../rtl/bry_replay.sv
 ../rtl/bry_reorder.sv
 ../rtl/bry_unpack_parse.sv

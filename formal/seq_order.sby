@@ -44,7 +44,7 @@ cover_drop: read_slang -D SYNTHESIS --top bry_seq_fv -G ReorderDepth=2 \
   bry_pkg.sv bry_link_if.sv bry_event_if.sv bry_credit_if.sv bry_peer_if.sv bry_rxstate_if.sv \
   bry_payload_if.sv bry_flit_if.sv bry_release_if.sv bry_ram_1r1w.sv bry_ram_1rw.sv \
   bry_replay_scan.sv bry_replay_valid.sv bry_replay_entry.sv bry_replay_free.sv \
-  bry_replay_send.sv bry_replay.sv bry_reorder.sv \
+  bry_replay_send.sv bry_replay_ctrl.sv bry_replay.sv bry_reorder.sv \
   bry_fv_source.sv bry_fv_channel.sv bry_fv_order.sv bry_seq_fv.sv
 prep -flatten -top bry_seq_fv
 memory_map
@@ -75,6 +75,7 @@ cover_drop: chformal -assert -remove
 ../rtl/bry_replay_entry.sv
 ../rtl/bry_replay_free.sv
 ../rtl/bry_replay_send.sv
+../rtl/bry_replay_ctrl.sv
 ../rtl/bry_replay.sv
 ../rtl/bry_reorder.sv
 bry_fv_source.sv

@@ -49,6 +49,7 @@ rtl/bry_replay_valid.sv
 rtl/bry_replay_entry.sv
 rtl/bry_replay_free.sv
 rtl/bry_replay_send.sv
+rtl/bry_replay_ctrl.sv
 rtl/bry_replay.sv
 rtl/bry_reorder.sv
 rtl/bry_unpack_parse.sv

@@ -47,6 +47,41 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'hold_drain'*"
 // Holding register contents, read by the seq_order proof
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'hold_data'*"
 
+// Sequence and freeing state of bry_replay, read by bry_replay_sva, bry_link_stats and the
+// seq_order proof
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'next_seq'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'base'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'cum'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'sack_on'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'sack_pos'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'sack_end'*"
+
+// Window and peer header checks of bry_replay, read by bry_link_stats and bry_replay_cov, and
+// new_ok by the protocol tests
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'held_span'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'window_open'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'new_ok'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'hdr_use'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'hdr_ok'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'cum_adv'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'target'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'timeout_cnt'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'peer_ack'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'peer_nak_seq'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'peer_single'*"
+
+// Resend state of bry_replay, read by bry_replay_cov, bry_link_stats, bry_replay_sva and the
+// seq_order proof
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'nak_act'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'nak_new'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'resend_on'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'fire_full'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'full_retrain_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'cand_seq'*"
+
+// Replay SRAM read strobe, read by bry_replay_sva
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bry_replay.sv" -match "*'ram_rd_req'*"
+
 // The sequence number of a released flit is read only by the bound reorder
 // checker, because bry_unpack needs only the order of arrival.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bry_release_if.sv" -match "*'seq'*"

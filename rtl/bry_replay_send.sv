@@ -23,6 +23,7 @@ module bry_replay_send #(
     input  logic              bypass,
     input  logic [  RowW-1:0] payload_slots,
     output logic [  RowW-1:0] tx_slots,
+    output logic              ram_en,
     output logic              ram_rd_req,
     output logic              ram_wr_req,
     output logic [  EntryW:0] ram_addr,
@@ -70,6 +71,9 @@ module bry_replay_send #(
       ram_wr_data = hold_data;
     end
   end
+
+  // Enable the SRAM for either request
+  assign ram_en = ram_rd_req || ram_wr_req;
 
   // Hold row 1 of a new flit while a resend read takes the port
   always_ff @(posedge clk) begin

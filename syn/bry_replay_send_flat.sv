@@ -28,7 +28,7 @@ module bry_replay_send_flat
     output logic [EntryW-1:0] hold_entry
 );
 
-  logic            ram_rd_req;
+  logic            ram_en;
   logic            ram_wr_req;
   logic [EntryW:0] ram_addr;
   logic [RowW-1:0] ram_wr_data;
@@ -56,7 +56,8 @@ module bry_replay_send_flat
       .bypass       (bypass),
       .payload_slots(payload_slots),
       .tx_slots     (tx_slots),
-      .ram_rd_req   (ram_rd_req),
+      .ram_en       (ram_en),
+      .ram_rd_req   (),
       .ram_wr_req   (ram_wr_req),
       .ram_addr     (ram_addr),
       .ram_wr_data  (ram_wr_data),
@@ -74,7 +75,7 @@ module bry_replay_send_flat
       .Width(RowW)
   ) u_ram (
       .clk    (clk),
-      .en     (ram_rd_req || ram_wr_req),
+      .en     (ram_en),
       .wr     (ram_wr_req),
       .addr   (ram_addr),
       .wr_data(ram_wr_data),
