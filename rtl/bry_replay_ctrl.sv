@@ -113,7 +113,7 @@ module bry_replay_ctrl #(
   // Credit field channel
   credit_ch_e credit_ch;
 
-  // Freeing targets
+  // Last SACK taken
   logic sack_seen;
   seq_t sack_nak;
 
