@@ -91,6 +91,7 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab.log syn/elab.ys
 	@echo "elab: no latch, loop, undriven or multiply driven net"
+	$(MAKE) --no-print-directory parts BUILD=$(BUILD)
 
 parts:
 	@mkdir -p $(BUILD)/parts

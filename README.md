@@ -86,8 +86,8 @@ are installed into `build/venv` by the Makefile.
 | `make test ... REORDER_DEPTH=128` | The same with another reorder depth alone |
 | `make coverage` | Line, branch and cover-point figures from the data that `make test` left |
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds, the Verible format of every RTL file, and the port pin counts of `syn/config.mk` against the flat-port wrappers |
-| `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
-| `make parts` | Yosys check that every cell of `bry_top` lies in a layout part that `BRY_LAYOUT_PARTS` in `syn/config.mk` lists, outside CI |
+| `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net, then `make parts` |
+| `make parts` | Yosys check that every cell of `bry_top` lies in a layout part that `BRY_LAYOUT_PARTS` in `syn/config.mk` lists |
 | `make model` | Murphi models |
 | `make formal PROOF=seq_order` | One SymbiYosys proof; without `PROOF`, all five |
 | `make formal PROOF=formal/ci.list` | The proofs that CI runs |
