@@ -218,7 +218,12 @@ Parts
 Units of up to about 40,000 synthesized cells are laid out whole, and
 ``bry_lsm``, ``bry_reorder`` and ``bry_axi_mgr`` are among them. Every unit
 that the table below does not name is laid out whole. The units in the table
-are laid out in the parts that it lists, each named as the ``UNIT``.
+are laid out in the parts that it lists, each named as the ``UNIT``. The 28
+layout units of a release are listed as ``BRY_LAYOUT_PARTS`` in
+``syn/config.mk``, and ``make parts``, which ``make elab`` runs, fails while
+any cell of ``bry_top`` lies outside them. It matches a part by its module,
+so a part covers every instance of that module, including one with other
+parameters.
 
 .. list-table::
    :header-rows: 1
@@ -260,10 +265,12 @@ The AW and AR staging FIFOs of ``bry_axi_sub`` are likewise laid out once as
 ``bry_axi_sub_axq``. Its wrapper repeats the staging depth of 4, because that
 value is local to ``bry_axi_sub``. The burst legality checks, the ready and
 local completion logic and the illegal-burst pulse of ``bry_axi_sub`` are in
-``bry_axi_sub_ctrl``.
+``bry_axi_sub_ctrl``. Its equivalence with the unit before the move was
+checked with eqy through the flat-port wrapper of ``bry_axi_sub``, which
+proved 275 of 276 partitions. The last one, the array of the W staging RAM,
+whose source did not change, ran out of memory, so that proof is incomplete.
 Each part was synthesized alone and taken through pin placement, with every
-pin placed, except ``bry_unpack_credit`` and ``bry_axi_sub_ctrl``, which have
-only been synthesized.
+pin placed.
 
 ``bry_pack`` is laid out as its row decision and two datapath slices.
 ``bry_pack_select`` finds the staged runs, counts and checks credit, chooses
@@ -282,8 +289,7 @@ In the synthesis step of ``make pnr UNIT=bry_pack`` the split unit has
 split, so it has fewer but larger cells and 2.1% more area. The part counts in the
 table come from ``make pnr UNIT=bry_pack_select`` (and ``_slice0``,
 ``_slice1``). The parts have 1,043, 2,176 and 1,856 port pins, so each die
-is sized from the utilization, and they have not yet been taken through pin
-placement.
+is sized from the utilization.
 
 An earlier split into the row decision, two bit slices of row assembly and
 a part for the flit buffers had the same 7,459 flops, but the unit grew to
@@ -640,13 +646,19 @@ The later rows also target no slew or capacitance violation.
 Open layout work
 ~~~~~~~~~~~~~~~~
 
-Of the 26 layout units, ``bry_lsm``, ``bry_axi_mgr``, ``bry_unpack_bq``,
-``bry_unpack_axq``, ``bry_unpack_parse``, the four parts of ``bry_axi_sub``,
-``bry_protect_rx_syndrome``, ``bry_protect_rx_correct``, ``bry_replay_free``,
-``bry_replay_valid`` and ``bry_pack_select`` pass. ``bry_axi_mgr`` closed on
-its third attempt, the first on its pin-sized die, and ``bry_replay_valid`` on
-its second, with the setup margin. The other units stand as follows:
+Of the 28 layout units, seven pass with the present port timing:
+``bry_lsm``, ``bry_axi_sub_axq``, ``bry_axi_sub_wtab``, ``bry_axi_sub_ctrl``,
+``bry_pack_select``, ``bry_unpack_credit`` and ``bry_replay_ctrl``. The
+``bry_lsm`` layout closed on its second attempt, on a larger die. The other
+units stand as follows:
 
+- ``bry_axi_mgr``, ``bry_unpack_bq``, ``bry_unpack_axq``,
+  ``bry_unpack_parse``, ``bry_axi_sub_wstage``, ``bry_axi_sub_rtab``,
+  ``bry_protect_rx_syndrome``, ``bry_protect_rx_correct``,
+  ``bry_replay_free`` and ``bry_replay_valid`` closed with the earlier port
+  timing and are to be laid out again. ``bry_axi_mgr`` and
+  ``bry_axi_sub_wstage`` carry AXI ports, so they will need hold buffers on
+  those inputs as ``bry_lsm`` did.
 - ``bry_protect_tx`` did not close in two attempts. Its best run routed with
   0 DRC and no negative slack at WC and BC, but had 3 slew violations at WC
   on CRC pins (330.2 ps against 320 ps), and it ran before the 10% slew
@@ -668,9 +680,9 @@ its second, with the setup margin. The other units stand as follows:
 - The first attempt at ``bry_protect_rx_check`` routed with 0 DRC and no
   negative slack, but left 4 slew violations at WC in its CRC (worst 324.4
   ps against 320 ps).
-- ``bry_replay_entry``, ``bry_replay_ctrl``, ``bry_unpack_wbuf``, the
-  two parts of ``bry_unpack_place`` and the two bit slices of ``bry_pack``
-  have not been laid out.
+- ``bry_replay_entry``, ``bry_unpack_wbuf``, the two parts of
+  ``bry_unpack_place`` and the two bit slices of ``bry_pack`` have not been
+  laid out.
 
 The settings leave these open points:
 
