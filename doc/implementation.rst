@@ -432,7 +432,7 @@ names.
      - Pass: routed (3,655 nets), 0 DRC, setup WNS +1,047.1 ps at WC (TNS 0)
        and +1,518.2 ps at BC, hold +14.6 ps at WC and +17.1 ps at BC (TNS
        0), 3,785 cells with 4 hold buffers, 0 slew and capacitance
-       violations, 5 min, peak 2.2 GB.
+       violations, 10 min, peak 1.9 GB.
      - ``make pnr UNIT=bry_replay_ctrl``
 
 Layouts with the earlier port timing
