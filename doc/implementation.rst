@@ -411,6 +411,15 @@ names.
        violations, 38 min, peak 5.2 GB. 12 inputs and 12 outputs are timed
        from the ``clk`` port.
      - ``make pnr UNIT=bry_axi_sub_wtab``
+   * - ``bry_axi_sub_rtab``
+     - Pass: routed (22,787 nets), 0 DRC, setup WNS +511.4 ps at WC (TNS 0)
+       and +1,405.2 ps at BC, hold +56.0 ps at WC and +28.1 ps at BC (TNS
+       0), 23,442 cells with 267 hold buffers, 0 slew and capacitance
+       violations, 42 min in the flow's logs, peak 9.8 GB. 18 inputs and
+       1,036 outputs are timed from the ``clk`` port. Detailed routing was
+       killed once for memory beside other jobs and run again from the
+       saved global route.
+     - ``make pnr UNIT=bry_axi_sub_rtab``
    * - ``bry_axi_sub_ctrl``
      - Pass: routed (474 nets), 0 DRC, setup WNS +1,369.1 ps at WC (TNS 0)
        and +1,634.5 ps at BC, hold +33.0 ps at WC and +25.2 ps at BC (TNS
@@ -501,16 +510,6 @@ The later rows also target no slew or capacitance violation.
        WC and BC, 1 h 02 min in the flow's logs (1 h 03 min 28 s wall
        clock), peak 11.5 GB (12.0 GB resident).
      - ``make pnr UNIT=bry_axi_sub_wstage``
-   * - ``bry_axi_sub_rtab``
-     - Pass (30% utilization, pins two tracks
-       apart, 10% slew and capacitance margin): routed (22,526 nets), 0 DRC
-       after 6 detailed-routing iterations (7,425 violations after the
-       first), setup WNS +520.8 ps at WC (TNS 0) and +1,413.3 ps at BC, hold
-       +54.7 ps at WC and +27.0 ps at BC (TNS 0), 23,181 cells with 6 hold
-       buffers, no macro, 0 slew and capacitance violations at WC and BC,
-       52 min in the flow's logs (53 min 35 s wall clock), peak 10.0 GB
-       (10.5 GB resident), beside a CI run.
-     - ``make pnr UNIT=bry_axi_sub_rtab``
    * - ``bry_protect_rx_syndrome``
      - Pass on its 111 um pin-sized die (pins two tracks apart, 10% slew and
        capacitance margin): routed (20,365 nets), 0 DRC after 5
@@ -646,14 +645,15 @@ The later rows also target no slew or capacitance violation.
 Open layout work
 ~~~~~~~~~~~~~~~~
 
-Of the 28 layout units, seven pass with the present port timing:
-``bry_lsm``, ``bry_axi_sub_axq``, ``bry_axi_sub_wtab``, ``bry_axi_sub_ctrl``,
-``bry_pack_select``, ``bry_unpack_credit`` and ``bry_replay_ctrl``. The
+Of the 28 layout units, eight pass with the present port timing:
+``bry_lsm``, ``bry_axi_sub_axq``, ``bry_axi_sub_wtab``, ``bry_axi_sub_rtab``,
+``bry_axi_sub_ctrl``, ``bry_pack_select``, ``bry_unpack_credit`` and
+``bry_replay_ctrl``. The
 ``bry_lsm`` layout closed on its second attempt, on a larger die. The other
 units stand as follows:
 
 - ``bry_axi_mgr``, ``bry_unpack_bq``, ``bry_unpack_axq``,
-  ``bry_unpack_parse``, ``bry_axi_sub_wstage``, ``bry_axi_sub_rtab``,
+  ``bry_unpack_parse``, ``bry_axi_sub_wstage``,
   ``bry_protect_rx_syndrome``, ``bry_protect_rx_correct``,
   ``bry_replay_free`` and ``bry_replay_valid`` closed with the earlier port
   timing and are to be laid out again. ``bry_axi_mgr`` and

@@ -128,7 +128,7 @@ figure, with its conditions and the runs behind it, is in
 | Synthesis, slow corner (WC), 3.125 ns | no negative slack | worst setup slack +563.8 ps, TNS 0 | `make synth` |
 | Macros | every array over 4,096 bits in a macro | 8 fakeram7_256x256, 206 fakeregfile_128x64, 34 fakeregfile_64x64 | `make synth` |
 | Gate-level bring-up, reads and control outputs from X | pass, every control output known | pass on the netlist before the splits of `bry_protect_rx`, `bry_replay`, `bry_pack` and `bry_unpack_place`, not yet run on the present netlist | `make synth`, then `make gls` |
-| Layout at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC, ports timed from the `clk` port | 7 of the 28 layout units pass | `make pnr UNIT=name` for each unit |
+| Layout at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC, ports timed from the `clk` port | 8 of the 28 layout units pass | `make pnr UNIT=name` for each unit |
 | Logic outside the layout units | none | none | `make parts` |
 
 ## Release status
@@ -137,9 +137,10 @@ This is not version 1.0. A release needs every cell of `bry_top` in one of
 the 28 layout units of `BRY_LAYOUT_PARTS` in `syn/config.mk` (`make parts`,
 which passes) and every one of those units to close at 320 MHz under `make
 pnr`, with the block's ports timed from the `clk` port
-([Port timing](doc/implementation.rst#port-timing)). 7 of the 28 close so
-far: `bry_lsm`, `bry_axi_sub_axq`, `bry_axi_sub_wtab`, `bry_axi_sub_ctrl`,
-`bry_pack_select`, `bry_unpack_credit` and `bry_replay_ctrl`. No data
+([Port timing](doc/implementation.rst#port-timing)). 8 of the 28 close so
+far: `bry_lsm`, `bry_axi_sub_axq`, `bry_axi_sub_wtab`, `bry_axi_sub_rtab`,
+`bry_axi_sub_ctrl`, `bry_pack_select`, `bry_unpack_credit` and
+`bry_replay_ctrl`. No data
 corruption or hang is known, and every feature is built and tested at the top
 level.
 
@@ -150,7 +151,7 @@ a feature not yet complete. The linked section describes it in full.
 
 | Item | Reason | Section |
 |---|---|---|
-| Layout | 21 of 28 layout units not closed: 10 closed when their ports were timed from a register and must be laid out again, `bry_protect_tx` and `bry_protect_rx_check` have 3 and 4 slew violations in their CRC, `bry_reorder` and `bry_unpack_rbuf` did not finish routing, `bry_replay_send` ran out of memory in routing, 6 not yet run | [Open layout work](doc/implementation.rst#open-layout-work) |
+| Layout | 20 of 28 layout units not closed: 9 closed when their ports were timed from a register and must be laid out again, `bry_protect_tx` and `bry_protect_rx_check` have 3 and 4 slew violations in their CRC, `bry_reorder` and `bry_unpack_rbuf` did not finish routing, `bry_replay_send` ran out of memory in routing, 6 not yet run | [Open layout work](doc/implementation.rst#open-layout-work) |
 | Port hold buffers | Inputs timed from the `clk` port need the clock tree's insertion delay in hold buffers: 11,988 in `bry_lsm`, nearly as many as its own cells, on a die of 18% utilization | [Port timing](doc/implementation.rst#port-timing) |
 | Paths between parts | Each part assumes a fifth of the period at its pins. The resend scan path of `bry_replay` leaves `bry_replay_ctrl` 1,344 ps after the clock, so only the synthesis of the whole unit times it (+367.3 ps at WC) | [Parts](doc/implementation.rst#parts) |
 | Part check | `make parts` matches a part by its module, so a part covers every instance of that module, even with other parameters | [Parts](doc/implementation.rst#parts) |
