@@ -443,6 +443,12 @@ names.
        0), 3,785 cells with 4 hold buffers, 0 slew and capacitance
        violations, 10 min, peak 1.9 GB.
      - ``make pnr UNIT=bry_replay_ctrl``
+   * - ``bry_unpack_bq``
+     - Pass: routed (3,979 nets), 0 DRC, setup WNS +1,859.1 ps at WC (TNS 0)
+       and +1,880.2 ps at BC, hold +50.2 ps at WC and +32.1 ps at BC (TNS
+       0), 4,395 cells with 2 hold buffers, 0 slew and capacitance
+       violations, 9 min, peak 2.1 GB.
+     - ``make pnr UNIT=bry_unpack_bq``
 
 Layouts with the earlier port timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -462,11 +468,6 @@ The later rows also target no slew or capacitance violation.
    * - Unit
      - Measured
      - Make target
-   * - ``bry_unpack_bq``
-     - Pass: routed (3,977 nets), 0 DRC, setup WNS +1,761.4 ps at WC (TNS 0)
-       and +1,819.4 ps at BC, hold +61.9 ps at WC and +39.8 ps at BC, 4,393
-       cells, 0 slew and capacitance violations, 16 min, peak 2.7 GB.
-     - ``make pnr UNIT=bry_unpack_bq``
    * - ``bry_unpack_axq``
      - Pass (pins two tracks apart, 30%
        utilization, 10% slew and capacitance margin): routed (29,925 nets),
@@ -645,14 +646,14 @@ The later rows also target no slew or capacitance violation.
 Open layout work
 ~~~~~~~~~~~~~~~~
 
-Of the 28 layout units, eight pass with the present port timing:
+Of the 28 layout units, nine pass with the present port timing:
 ``bry_lsm``, ``bry_axi_sub_axq``, ``bry_axi_sub_wtab``, ``bry_axi_sub_rtab``,
-``bry_axi_sub_ctrl``, ``bry_pack_select``, ``bry_unpack_credit`` and
-``bry_replay_ctrl``. The
+``bry_axi_sub_ctrl``, ``bry_pack_select``, ``bry_unpack_bq``,
+``bry_unpack_credit`` and ``bry_replay_ctrl``. The
 ``bry_lsm`` layout closed on its second attempt, on a larger die. The other
 units stand as follows:
 
-- ``bry_axi_mgr``, ``bry_unpack_bq``, ``bry_unpack_axq``,
+- ``bry_axi_mgr``, ``bry_unpack_axq``,
   ``bry_unpack_parse``, ``bry_axi_sub_wstage``,
   ``bry_protect_rx_syndrome``, ``bry_protect_rx_correct``,
   ``bry_replay_free`` and ``bry_replay_valid`` closed with the earlier port

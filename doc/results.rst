@@ -224,12 +224,8 @@ Regression and coverage
      - Make target
    * - Regression
      - every test passes
-     - 86 of 86 runs pass (3 unit testbenches, 82 top-level runs, the
-       register map check) in ``.ci/run``, on the tree before the five
-       packing and timer settings tests. On the present tree, 90 of the 91
-       runs pass in 3 min 53 s with ``REGRESS_JOBS=5`` (every run of the
-       list but ``drop_catch_up``, which needs its own simulator with a
-       reorder depth of 128 and was not rerun).
+     - 91 of 91 runs pass in ``.ci/run`` on the present RTL, on a clean
+       clone with an empty HOME.
      - ``make test``
    * - RTL line and branch coverage
      - at least 90% each
@@ -364,23 +360,11 @@ Proofs
      - ``make formal PROOF=resp_bound``
    * - Proofs in CI
      - every proof of ``formal/ci.list`` passes within its limits
-     - On the present tree, in ``.ci/run`` on six cores (``taskset -c 0-5``)
-       beside the mutants, the regression, a synthesis run and a layout run,
-       every proof passed except the framing tasks of ``credit_bound``,
-       whose file list lacked ``bry_unpack`` after the split of
-       ``bry_unpack_place`` (2,802 s, longest task ``resp_bound`` bmc 376 s
-       against 1,020 s). With the file list mended, ``make formal
-       PROOF=credit_bound`` passed alone on two cores (framing 198 s, its
-       cover 82 s). Pass in ``.ci/run`` on the tree before the splits of
-       ``bry_pack`` and ``bry_unpack_place`` in 2,914 s beside the mutants,
-       the regression and a layout run,
-       longest task ``resp_bound`` bmc 578 s against 1,020 s (2,397 s and
-       415 s, and 1,815 s and 412 s, on earlier trees). Pass in two runs of
-       the step alone in a six-slot job pool, 1,133 s and 922 s at load
-       averages of 11 to 20, longest task ``resp_bound`` bmc 522 s against
-       1,020 s. In ``.ci/run`` held to two cores (``taskset -c 6,7``) with the
-       present limits, pass in 2,828 s beside the mutants and the
-       regression, longest task ``resp_bound`` bmc 305 s against 1,020 s,
+     - Pass in ``.ci/run`` on the present RTL, on a clean clone with an
+       empty HOME beside the mutants, the regression and a layout run, in
+       1,047 s. In ``.ci/run`` held to two cores (``taskset -c 6,7``) on an
+       earlier tree, pass in 2,828 s beside the mutants and the regression,
+       longest task ``resp_bound`` bmc 305 s against 1,020 s,
        ``credit_bound`` frame 259 s against 1,020 s. CI runs both handshake
        proofs, ``credit_bound`` and ``resp_bound`` whole and ``seq_order``
        with its bounded tasks at depth 24.
@@ -471,26 +455,15 @@ CI run time
      - Make target
    * - CI run time
      - aims at half an hour
-     - 3,546 s (59 minutes) held to six cores beside a layout run and a
-       synthesis run, on the present tree before the file list of the
-       credit proof was mended, with six of seven steps passing (see Proofs
-       in CI). 3,437 s (57 minutes) on the tree before the splits of
-       ``bry_pack`` and ``bry_unpack_place``. 2,920 s (49 minutes) on an earlier tree beside a layout
-       run and a regression run. 4,299 s (72 minutes) held to two
-       cores beside a layout run, before the present unit testbench limits,
-       testbench checks and lint checks. Both on a clean clone with an empty
-       HOME, all seven steps passing.
+     - 2,213 s (37 minutes) on eight cores beside layout runs, on a clean
+       clone of the present RTL with an empty HOME, all seven steps passing,
+       a miss
      - ``bash .ci/run``
 
 ``.ci/run`` aims at half an hour and takes longer. On a clean clone of the
-present tree with an empty HOME, held to six cores (``taskset -c 0-5``)
-beside a layout run and a synthesis run, it took 3,546 s (59 minutes). The
-simulators took 2,211 s, then the regression 808 s, with the mutants (3,518
-s) and the proofs (2,774 s) beside them. The machine was loaded to about 20
-while the simulators were built. The tree before the splits of ``bry_pack``
-and ``bry_unpack_place`` passed in 3,437 s beside a layout run. An earlier tree took 2,920 s beside a layout run and
-a regression run, and one before it 2,495 s beside a two-core CI run and a
-layout run.
+present RTL with an empty HOME, on eight cores beside two layout runs, it
+took 2,213 s (37 minutes). The simulators took 1,968 s, then the regression
+150 s, with the mutants (2,198 s) and the proofs (1,047 s) beside them.
 
 Held to two cores (``taskset -c 6,7``) beside a layout run on the other six,
 it passed in 4,299 s (72 minutes). The simulators took 1,132 s, then the
