@@ -16,18 +16,17 @@ mkdir -p "$work"
 flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$PWD/syn/config.mk" WORK_HOME="$work"
       NUM_CORES="${NUM_CORES:-4}")
 
-# Print the library files of one corner as the flow sees them
-corner_libs() {
-  "${flow[@]}" --no-print-directory "print-$1_LIB_FILES" | sed -n "s/^$1_LIB_FILES[:=] *//p"
+# Print one variable as the flow sees it
+flow_var() {
+  "${flow[@]}" --no-print-directory "print-$1" | sed -n "s/^$1[:=] *//p"
 }
 
 # Time a netlist at one corner with OpenSTA and the project's SDC
 run_sta() {
   local corner=$1 netlist=$2 top=$3 spef=$4 log=$5 libs boundary
-  libs=$(corner_libs "$corner")
+  libs=$(flow_var "${corner}_LIB_FILES")
   [ -n "$libs" ] || { echo "$step: no $corner libraries from the flow"; exit 1; }
-  boundary=$("${flow[@]}" --no-print-directory print-BRY_BOUNDARY_PORTS |
-             sed -n 's/^BRY_BOUNDARY_PORTS[:=] *//p')
+  boundary=$(flow_var BRY_BOUNDARY_PORTS)
   [ -n "$boundary" ] || { echo "$step: no BRY_BOUNDARY_PORTS from the flow"; exit 1; }
   echo "$step: timing $top at corner $corner"
   STA_LIBS="$libs" STA_NETLIST="$netlist" STA_TOP="$top" STA_SPEF="$spef" \
