@@ -4,19 +4,13 @@
 import argparse
 import os
 import re
-import subprocess
 import sys
 import time
 
-ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-CONFIG = os.path.join(ROOT, "syn", "config.mk")
+from flow_query import CONFIG, ROOT, FlowError, make_settings, run_yosys
+
 TOP = "bry_top"
 NAME = re.compile(r"[A-Za-z_][A-Za-z0-9_]*$")
-
-PRINT_RULE = """bry_check_parts_print:
-\t@echo 'parts=$(BRY_LAYOUT_PARTS)'
-\t@echo 'defines=$(VERILOG_DEFINES)'
-"""
 
 # Keywords of the RTLIL that write_rtlil prints, by where they may stand
 FILE_WORDS = {"autoidx", "attribute", "module"}
@@ -39,29 +33,10 @@ class Module:
 
 def flow_settings():
     """Layout parts and defines of syn/config.mk, as make evaluates them."""
-    env = {name: value for name, value in os.environ.items()
-           if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEFILES")}
-    command = ["make", "-s", "--no-print-directory", "-f", CONFIG, "-f", "-",
-               "bry_check_parts_print"]
-    try:
-        result = subprocess.run(command, input=PRINT_RULE, capture_output=True, text=True,
-                                cwd=ROOT, env=env, timeout=60)
-    except (OSError, subprocess.TimeoutExpired) as error:
-        raise PartError(f"make on {CONFIG} did not run: {error}")
-    if result.returncode != 0:
-        raise PartError(f"make on {CONFIG} exited {result.returncode}: {result.stderr.strip()}")
-    settings = {}
-    for line in result.stdout.splitlines():
-        name, equals, value = line.partition("=")
-        if not equals or name not in ("parts", "defines") or name in settings:
-            raise PartError(f"unparsed line from make: {line}")
-        settings[name] = value.split()
-    if len(settings) != 2:
-        raise PartError(f"make printed {len(settings)} of 2 settings")
-    return settings
+    return make_settings({"parts": "BRY_LAYOUT_PARTS", "defines": "VERILOG_DEFINES"})
 
 
-def run_yosys(parts, defines, work):
+def elaborate(parts, defines, work):
     """Elaborate bry_top and the wrappers, and write both as RTLIL."""
     wrappers = [f"{part}_flat" for part in parts]
     sources = ["syn/bry_macros_bb.sv"] + [f"syn/{wrapper}.sv" for wrapper in wrappers]
@@ -82,21 +57,7 @@ def run_yosys(parts, defines, work):
         "opt_clean",
         f"write_rtlil {top_il}",
     ])
-    try:
-        result = subprocess.run(["yosys", "-q", "-l", log, "-p", script], capture_output=True,
-                                text=True, cwd=ROOT, env=dict(os.environ, TMPDIR="/tmp"),
-                                timeout=900)
-    except (OSError, subprocess.TimeoutExpired) as error:
-        raise PartError(f"yosys did not run to its end: {error}")
-    if result.returncode != 0:
-        lines = (result.stdout + result.stderr).splitlines()
-        if os.path.exists(log):
-            with open(log, errors="replace") as text:
-                lines = text.read().splitlines()
-        shown = [line for line in lines
-                 if ": error:" in line or line.startswith(("ERROR", "Build failed"))] or lines
-        shown = "\n".join(shown[-10:])
-        raise PartError(f"yosys exited {result.returncode} (log {log}):\n{shown}")
+    run_yosys(script, log, 900, "yosys")
     return wrapper_il, top_il
 
 
@@ -237,7 +198,7 @@ def main():
     errors = []
     try:
         settings = flow_settings()
-    except PartError as error:
+    except FlowError as error:
         print(f"FAIL parts: {error}")
         return 1
     parts = settings["parts"]
@@ -263,14 +224,14 @@ def main():
     print(f"parts: yosys reads {TOP} and {len(parts)} wrappers, log in {args.work}")
     try:
         os.makedirs(args.work, exist_ok=True)
-        wrapper_il, top_il = run_yosys(parts, settings["defines"], args.work)
+        wrapper_il, top_il = elaborate(parts, settings["defines"], args.work)
         print(f"parts: yosys done after {time.monotonic() - start:.1f} s")
         design = read_rtlil(top_il)
         wrappers = read_rtlil(wrapper_il)
         covers = part_modules(parts, wrappers, design)
         covering = {name for names in covers.values() for name in names}
         instances = walk(design, covering)
-    except (OSError, PartError) as error:
+    except (OSError, PartError, FlowError) as error:
         print(f"FAIL parts: {error}")
         return 1
 

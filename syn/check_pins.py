@@ -7,12 +7,10 @@ import json
 import math
 import os
 import re
-import subprocess
 import sys
 import tempfile
 
-ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-CONFIG = os.path.join(ROOT, "syn", "config.mk")
+from flow_query import CONFIG, ROOT, FlowError, make_settings, run_yosys
 
 # Die rule of syn/config.mk
 TRACK = 0.048
@@ -26,42 +24,15 @@ UTILIZATION_MARGIN = 1.0
 ENTRY = re.compile(r"([A-Za-z_][A-Za-z0-9_]*):([0-9]+)$")
 CHIP_AREA = re.compile(r"\s*Chip area for top module '\\(\S+)_flat': ([0-9.]+)\s*$")
 
-PRINT_RULE = """bry_check_pins_print:
-\t@echo 'pins=$(BRY_PORT_PINS)'
-\t@echo 'die=$(DIE_AREA)'
-\t@echo 'utilization=$(CORE_UTILIZATION)'
-\t@echo 'defines=$(VERILOG_DEFINES)'
-\t@echo 'files=$(VERILOG_FILES)'
-"""
-
-
 class PinError(Exception):
     pass
 
 
 def flow_settings(unit):
     """Settings of syn/config.mk for one unit, as make evaluates them."""
-    env = {name: value for name, value in os.environ.items()
-           if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEFILES")}
-    command = ["make", "-s", "--no-print-directory", "-f", CONFIG, "-f", "-",
-               f"BRY_UNIT={unit}", "bry_check_pins_print"]
-    try:
-        result = subprocess.run(command, input=PRINT_RULE, capture_output=True, text=True,
-                                cwd=ROOT, env=env, timeout=60)
-    except (OSError, subprocess.TimeoutExpired) as error:
-        raise PinError(f"make on {CONFIG} for BRY_UNIT={unit} did not run: {error}")
-    if result.returncode != 0:
-        raise PinError(f"make on {CONFIG} for BRY_UNIT={unit} exited {result.returncode}: "
-                       f"{result.stderr.strip()}")
-    settings = {}
-    for line in result.stdout.splitlines():
-        name, equals, value = line.partition("=")
-        if not equals or name not in ("pins", "die", "utilization", "defines", "files"):
-            raise PinError(f"unparsed line from make for BRY_UNIT={unit}: {line}")
-        settings[name] = value.split()
-    if len(settings) != 5:
-        raise PinError(f"make printed {len(settings)} of 5 settings for BRY_UNIT={unit}")
-    return settings
+    return make_settings({"pins": "BRY_PORT_PINS", "die": "DIE_AREA",
+                          "utilization": "CORE_UTILIZATION", "defines": "VERILOG_DEFINES",
+                          "files": "VERILOG_FILES"}, unit)
 
 
 def listed_pins(words):
@@ -91,21 +62,7 @@ def port_bits(unit, settings, work):
     sources = settings["files"] + [os.path.join(ROOT, "syn", "bry_macros_bb.sv")]
     script = (f"read_slang {' '.join(settings['defines'])} --ignore-assertions "
               f"{' '.join(sources)} --top {top}; tee -q -o {report} stat -json")
-    try:
-        result = subprocess.run(["yosys", "-q", "-l", log, "-p", script], capture_output=True,
-                                text=True, cwd=ROOT, env=dict(os.environ, TMPDIR="/tmp"),
-                                timeout=300)
-    except (OSError, subprocess.TimeoutExpired) as error:
-        raise PinError(f"{top} did not elaborate: {error}")
-    if result.returncode != 0:
-        lines = (result.stdout + result.stderr).splitlines()
-        if os.path.exists(log):
-            with open(log, errors="replace") as text:
-                lines = text.read().splitlines()
-        shown = [line for line in lines
-                 if ": error:" in line or line.startswith(("ERROR", "Build failed"))] or lines
-        shown = "\n".join(shown[-10:])
-        raise PinError(f"{top} did not elaborate (yosys exit {result.returncode}):\n{shown}")
+    run_yosys(script, log, 300, f"{top} elaboration")
     try:
         with open(report) as text:
             modules = json.load(text)["modules"]
@@ -172,7 +129,7 @@ def main():
     try:
         areas = read_areas(args.synth_stat)
         base = flow_settings("")
-    except (OSError, PinError) as error:
+    except (OSError, PinError, FlowError) as error:
         print(f"FAIL pins: {error}")
         return 1
     listed, list_errors = listed_pins(base["pins"])
@@ -194,7 +151,7 @@ def main():
             try:
                 settings = flow_settings(unit)
                 pins = port_bits(unit, settings, work)
-            except PinError as error:
+            except (PinError, FlowError) as error:
                 errors.append(str(error))
                 print(f"pins: {unit} failed, reason below")
                 continue
