@@ -9,6 +9,7 @@ BYTE_ERR ?= 0
 PROOF    ?=
 DEPTH    ?=
 REORDER_DEPTH ?=
+MACROS   ?=
 COVER_ONLY ?=
 REGRESS_LIST ?= dv/tests/regress.list
 export REGRESS_LIST
@@ -21,12 +22,15 @@ SVA_F    := dv/sva/bry_sva.f
 VENV     := $(BUILD)/venv
 PYTHON   := $(VENV)/bin/python3
 TB_CONFIG := $(shell bash dv/list_fields.sh --suffix $(if $(DEPTH),DEPTH=$(DEPTH)) \
-             $(if $(REORDER_DEPTH),REORDER_DEPTH=$(REORDER_DEPTH)) || echo error)
-$(if $(filter error,$(TB_CONFIG)),$(error DEPTH and REORDER_DEPTH take a whole number))
+             $(if $(REORDER_DEPTH),REORDER_DEPTH=$(REORDER_DEPTH)) $(if $(MACROS),MACROS=$(MACROS)) || echo error)
+$(if $(filter error,$(TB_CONFIG)),$(error DEPTH and REORDER_DEPTH take a whole number, MACROS only 1))
 TB_DIR   := $(BUILD)/tb$(TB_CONFIG)
 TB_BIN   := $(TB_DIR)/Vbry_tb_top
 RTL_SRC  := $(shell sed -e 's/\#.*//' $(RTL_F) 2>/dev/null)
 TB_SRC   := $(wildcard dv/tb/*.sv dv/tests/*.svh dv/sva/*.sv)
+# MACROS=1 builds the RAM wrappers on the fakeram7 and fakeregfile tiles that synthesis and
+# layout use, with the simulation models of the tiles
+MACRO_SRC := $(wildcard dv/macro/*.sv)
 COV_VLT  := dv/coverage.vlt
 
 # Compile every Verilator build through ccache when it is installed. The cache is kept in the
@@ -49,7 +53,7 @@ LINT     := verilator --lint-only -Wall -Wno-UNUSEDPARAM rtl/bry_lint.vlt
 # holds the test program took most of a two-job build.
 VFLAGS   := --binary --timing --assert -Wno-fatal -x-initial unique -x-assign unique \
             --build-jobs $(JOBS) --output-groups 8 -O2 -MAKEFLAGS OPT_FAST=-O1 $(if $(DEPTH),-GLinkDepth=$(DEPTH)) \
-            $(if $(REORDER_DEPTH),-GLinkReorderDepth=$(REORDER_DEPTH))
+            $(if $(REORDER_DEPTH),-GLinkReorderDepth=$(REORDER_DEPTH)) $(if $(MACROS),-DBRY_ASAP7_MACROS)
 # The regression simulator counts line, branch and cover points, so make coverage only merges
 # the data that make test leaves.
 COV_FLAGS := --coverage-line --coverage-user $(COV_VLT)
@@ -71,9 +75,7 @@ lint:
 	@echo "lint: verilator synthesis build"
 	@# UNUSEDSIGNAL: with SYNTHESIS defined, signals read only by assertions are
 	@# unused; the simulation build above checks unused signals.
-	$(LINT) -Wno-UNUSEDSIGNAL -DSYNTHESIS -DBRY_ASAP7_MACROS -f $(RTL_F) dv/macro/fakeram7_256x256.sv \
-	  dv/macro/fakeram7_64x256.sv dv/macro/fakeregfile_128x64.sv dv/macro/fakeregfile_64x64.sv \
-	  --top-module bry_top
+	$(LINT) -Wno-UNUSEDSIGNAL -DSYNTHESIS -DBRY_ASAP7_MACROS -f $(RTL_F) $(MACRO_SRC) --top-module bry_top
 	@echo "lint: slang simulation build"
 	slang -q -f $(RTL_F) --top bry_top
 	@echo "lint: slang synthesis build"
@@ -97,9 +99,10 @@ parts:
 	@mkdir -p $(BUILD)/parts
 	python3 syn/check_parts.py --work $(BUILD)/parts
 
-$(TB_BIN): $(RTL_SRC) $(TB_SRC) $(RTL_F) $(TB_F) $(SVA_F) $(COV_VLT)
+$(TB_BIN): $(RTL_SRC) $(TB_SRC) $(RTL_F) $(TB_F) $(SVA_F) $(COV_VLT) $(if $(MACROS),$(MACRO_SRC))
 	@mkdir -p $(TB_DIR)
-	verilator $(VFLAGS) $(COV_FLAGS) -f $(RTL_F) -f $(SVA_F) -f $(TB_F) --top-module bry_tb_top -Mdir $(TB_DIR) \
+	verilator $(VFLAGS) $(COV_FLAGS) -f $(RTL_F) $(if $(MACROS),$(MACRO_SRC)) -f $(SVA_F) -f $(TB_F) \
+	  --top-module bry_tb_top -Mdir $(TB_DIR) \
 	  -o Vbry_tb_top > $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
 
 sim: $(TB_BIN)
@@ -110,12 +113,14 @@ LIST_CONFIGS := $(shell bash dv/list_fields.sh --configs $(REGRESS_LIST))
 list-sims:
 	@pids=; \
 	for config in $(LIST_CONFIGS); do \
-	  depth=; reorder=; \
+	  depth=; reorder=; macros=; \
 	  for field in $${config//,/ }; do \
-	    case $$field in DEPTH=*) depth=$${field#*=} ;; REORDER_DEPTH=*) reorder=$${field#*=} ;; esac; \
+	    case $$field in DEPTH=*) depth=$${field#*=} ;; REORDER_DEPTH=*) reorder=$${field#*=} ;; \
+	      MACROS=*) macros=$${field#*=} ;; esac; \
 	  done; \
-	  echo "test: simulator with DEPTH=$$depth REORDER_DEPTH=$$reorder"; \
-	  $(MAKE) --no-print-directory sim BUILD=$(BUILD) JOBS=$(JOBS) DEPTH=$$depth REORDER_DEPTH=$$reorder & \
+	  echo "test: simulator with DEPTH=$$depth REORDER_DEPTH=$$reorder MACROS=$$macros"; \
+	  $(MAKE) --no-print-directory sim BUILD=$(BUILD) JOBS=$(JOBS) DEPTH=$$depth REORDER_DEPTH=$$reorder \
+	    MACROS=$$macros & \
 	  pids="$$pids $$!"; \
 	done; \
 	status=0; \
@@ -126,10 +131,10 @@ list-sims:
 sims:
 	$(MAKE) --no-print-directory -j 2 $(TB_BIN) list-sims
 
-# DEPTH overrides the replay and reorder depths of both instances, and REORDER_DEPTH the
-# reorder depth alone, each in a simulator and log folder of its own
+# DEPTH overrides the replay and reorder depths of both instances, REORDER_DEPTH the reorder
+# depth alone and MACROS=1 builds the RAM tiles, each in a simulator and log folder of its own
 test: venv $(TB_BIN) $(if $(TEST),,list-sims)
-	PYTHON=$(PYTHON) BUILD=$(if $(DEPTH)$(REORDER_DEPTH),$(TB_DIR),$(BUILD)) BUILD_ROOT=$(BUILD) \
+	PYTHON=$(PYTHON) BUILD=$(if $(DEPTH)$(REORDER_DEPTH)$(MACROS),$(TB_DIR),$(BUILD)) BUILD_ROOT=$(BUILD) \
 	  REGRESS_JOBS=$${REGRESS_JOBS:-$(JOBS)} bash dv/regress.sh "$(TEST)" $(SEED) $(FLIT_ERR) $(BYTE_ERR)
 
 # COVER_ONLY merges the named tests alone, as a partial result

@@ -26,10 +26,22 @@ the channel error rates ``FLIT_ERR`` and ``BYTE_ERR``. You run one test with
 ``make test TEST=name SEED=n`` and add ``FLIT_ERR`` and ``BYTE_ERR`` for channel
 errors. ``DEPTH=n`` sets the replay and reorder depths of both instances, and
 ``REORDER_DEPTH=n`` the reorder depth alone, each in a simulator of its own.
-A line of the list that ends in ``DEPTH=n`` or ``REORDER_DEPTH=n`` runs on
-that simulator, and ``make test`` builds every simulator that the list names.
-The regression has one such line, ``drop_catch_up``, which needs a reorder
-buffer smaller than the send window. A line that ends in ``FLIT_DUMP=n``
+``MACROS=1`` builds the RAM wrappers as synthesis and layout build them, on
+fakeram7 and fakeregfile tiles, with the tiles' simulation models from
+``dv/macro/``, also in a simulator of its own. The default simulator keeps
+every array in a behavioral model, so it never builds the wrappers' bank
+select and read steering. A line of the list that ends in ``DEPTH=n``,
+``REORDER_DEPTH=n`` or ``MACROS=1`` runs on that simulator, and ``make test``
+builds every simulator that the list names. ``drop_catch_up`` runs with
+``REORDER_DEPTH=128``, because it needs a reorder buffer smaller than the send
+window. Eight lines run with ``MACROS=1``: ``rand_traffic`` seed 5 and
+``replay_storm`` seed 11 with channel errors, ``double_loss``,
+``resend_corrupt``, ``retrain_during_replay``, ``full_resend_retrain``,
+``rd_stream`` and ``mix_bidir``. Their resends and full resends read the
+replay RAM, whose 512 rows lie in two banks of fakeram7_256x256 tiles. The
+reorder buffer, the AXI staging buffers and the larger queues sit on
+fakeregfile tiles of the two-port wrapper in that build. The other top-level
+tests run on the behavioral models only. A line that ends in ``FLIT_DUMP=n``
 dumps the first ``n`` flits of each direction, and the model checks their
 CRC and RS parity and the channel's errors against the FEC and CRC
 reference. ``rand_traffic`` seed 3 with channel errors runs that way.
@@ -846,8 +858,10 @@ Coverage
 in its case folder. ``make coverage`` (``dv/coverage.sh``) merges the files of
 the top-level tests of the regression list with ``verilator_coverage``. It
 fails if a file is missing or older than its simulator. The data of a
-simulator with other depths is merged after its module names are matched to
-those of the default build, and a point is counted by its instance path.
+simulator with other depths or with the RAM tiles is merged after its module
+names are matched to those of the default build, and a point is counted by its
+instance path, so the tiled wrapper lines count only from the ``MACROS=1``
+runs.
 ``dv/coverage_report.py`` then counts the lines and branches of the RTL under
 ``rtl/`` only, and every cover point. The target fails below 90% line or
 branch coverage, and on any cover point with no hits.

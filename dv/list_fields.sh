@@ -1,15 +1,17 @@
 # Regression list fields
 
 # Read the fields after byte_err of one regress.list line: known, DEPTH=N,
-# REORDER_DEPTH=N and FLIT_DUMP=N. Sets line_status, line_depth, line_reorder,
-# line_config, the suffix of the simulator folder that make test builds for
-# those depths (empty for the default one), and line_dump, the flit count to
-# dump and check (empty for none). Any other field fails the line.
+# REORDER_DEPTH=N, MACROS=1 and FLIT_DUMP=N. Sets line_status, line_depth,
+# line_reorder, line_macros, line_config, the suffix of the simulator folder
+# that make test builds for those settings (empty for the default one), and
+# line_dump, the flit count to dump and check (empty for none). Any other field
+# fails the line.
 list_fields() {
   local field
   line_status=
   line_depth=
   line_reorder=
+  line_macros=
   line_config=
   line_dump=
   for field in "$@"; do
@@ -17,6 +19,7 @@ list_fields() {
       known) line_status=known ;;
       DEPTH=[0-9]*) line_depth=${field#DEPTH=} ;;
       REORDER_DEPTH=[0-9]*) line_reorder=${field#REORDER_DEPTH=} ;;
+      MACROS=1) line_macros=1 ;;
       FLIT_DUMP=[1-9]*) line_dump=${field#FLIT_DUMP=} ;;
       *) return 1 ;;
     esac
@@ -24,11 +27,11 @@ list_fields() {
       *[!0-9]*) [ "$field" = known ] || return 1 ;;
     esac
   done
-  line_config=${line_depth:+_d$line_depth}${line_reorder:+_r$line_reorder}
+  line_config=${line_depth:+_d$line_depth}${line_reorder:+_r$line_reorder}${line_macros:+_m}
 }
 
-# Print every depth setting that a list names, one a line, as DEPTH=N and
-# REORDER_DEPTH=N joined by a comma
+# Print every simulator setting that a list names, one a line, as DEPTH=N,
+# REORDER_DEPTH=N and MACROS=1 joined by a comma
 list_configs() {
   local name kind seed flit_err byte_err fields setting
   while read -r name kind seed flit_err byte_err fields; do
@@ -41,17 +44,18 @@ list_configs() {
     [ -n "$line_config" ] || continue
     setting=${line_depth:+DEPTH=$line_depth}
     setting=$setting${line_reorder:+${setting:+,}REORDER_DEPTH=$line_reorder}
+    setting=$setting${line_macros:+${setting:+,}MACROS=1}
     echo "$setting"
   done < "$1"
 }
 
-# Give make the simulator folder suffix of some fields, or the depth settings
-# of a list, when run rather than sourced
+# Give make the simulator folder suffix of some fields, or the simulator
+# settings of a list, when run rather than sourced
 if [ "${BASH_SOURCE[0]}" = "$0" ]; then
   case "${1:-}" in
     --suffix)
       shift
-      list_fields "$@" || { echo "list_fields: bad depth setting: $*" >&2; exit 1; }
+      list_fields "$@" || { echo "list_fields: bad simulator setting: $*" >&2; exit 1; }
       echo "$line_config"
       ;;
     --configs)
@@ -60,7 +64,7 @@ if [ "${BASH_SOURCE[0]}" = "$0" ]; then
       [ -z "$configs" ] || sort -u <<< "$configs"
       ;;
     *)
-      echo "usage: $0 --suffix [DEPTH=N] [REORDER_DEPTH=N] | --configs LIST" >&2
+      echo "usage: $0 --suffix [DEPTH=N] [REORDER_DEPTH=N] [MACROS=1] | --configs LIST" >&2
       exit 1
       ;;
   esac

@@ -6,7 +6,7 @@
 # dv/check_NAME.py instead of a simulation. A line marked "known" is a listed
 # known issue: it runs and its result is printed, but it does not count
 # towards the failures.
-# A line with DEPTH=N or REORDER_DEPTH=N fields runs on the simulator that make
+# A line with DEPTH=N, REORDER_DEPTH=N or MACROS=1 fields runs on the simulator that make
 # builds with those settings, in its own folder under BUILD_ROOT. A line with
 # FLIT_DUMP=N dumps N flits each way and checks them with the FEC and CRC
 # reference.
@@ -45,18 +45,20 @@ run_one() {
 
 # Print the summary lines of one finished test
 show() {
-  local name=$1 seed=$2 build=${3:-$build}
+  local name=$1 seed=$2 where=
+  [ "${3:-$build}" = "$build" ] || where=" in ${3}"
+  local build=${3:-$build}
   local log="$build/logs/${name}_${seed}.log"
   grep -E "^(PASS|FAIL|MEASURE|STATS|[0-9]+ passed)|Assertion failed|%Error|%Fatal" "$log" | tail -n 14
   if ! read -r rc secs < "$log.rc"; then
-    echo "regress: $name seed $seed left no exit code"
+    echo "regress: $name seed $seed$where left no exit code"
     return 1
   fi
-  echo "regress: $name seed $seed exit $rc after $secs s"
+  echo "regress: $name seed $seed$where exit $rc after $secs s"
 
   # An assertion failure fails the test, whatever the error limit and the exit code
   if [ "$rc" -eq 0 ] && grep -q -E "Assertion failed|%Error|%Fatal" "$log"; then
-    echo "regress: $name seed $seed logged an assertion failure or simulator error, counted as failed"
+    echo "regress: $name seed $seed$where logged an assertion failure or simulator error, counted as failed"
     return 1
   fi
   return "$rc"
@@ -117,7 +119,7 @@ for entry in "${entries[@]}"; do
     echo "regress: $1 failed as listed in the known issues"
   else
     failed=$((failed + 1))
-    failures+=("$1")
+    if [ "$7" = "$build" ]; then failures+=("$1"); else failures+=("$1(${7##*/})"); fi
   fi
 done
 
