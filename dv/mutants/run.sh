@@ -47,12 +47,48 @@ row() {
   awk -F'\t' -v id="$1" '$1 == id' "$table"
 }
 
-# Build the two-instance testbench from the copy in $1 with $2 compile jobs
+source dv/list_fields.sh
+
+# Build the two-instance testbench from the copy in $1 with $2 compile jobs, into $1/tb$3 with
+# the simulator settings that list_fields last read when $3 is given
 build_tb() {
-  local dir=$1
+  local dir=$1 config=${3:-} settings=() macros=()
+  if [ -n "$config" ]; then
+    settings=(${line_depth:+-GLinkDepth=$line_depth} ${line_reorder:+-GLinkReorderDepth=$line_reorder})
+    [ -z "$line_macros" ] || macros=(-DBRY_ASAP7_MACROS dv/macro/*.sv)
+  fi
   sed -e "s#^rtl/#$dir/rtl/#" rtl/bry.f > "$dir/bry.f"
-  timeout -k 30 "$build_limit" verilator "${vflags[@]}" --build-jobs "$2" -f "$dir/bry.f" -f dv/sva/bry_sva.f \
-    -f dv/tb/bry_tb.f --top-module bry_tb_top -Mdir "$dir/tb" -o Vbry_tb_top > "$dir/build.log" 2>&1
+  timeout -k 30 "$build_limit" verilator "${vflags[@]}" "${settings[@]}" --build-jobs "$2" -f "$dir/bry.f" \
+    "${macros[@]}" -f dv/sva/bry_sva.f -f dv/tb/bry_tb.f --top-module bry_tb_top -Mdir "$dir/tb$config" \
+    -o Vbry_tb_top > "$dir/build$config.log" 2>&1
+}
+
+# Read the seed, the error rates and the simulator settings of a top-level row test, NAME SEED and
+# any DEPTH=N, REORDER_DEPTH=N or MACROS=1 fields, from its regression list line: the line of that
+# name and seed whose fields give the same simulator. A test with no line runs at seed 1 without
+# channel errors.
+test_settings() {
+  local name seed fields want line_name kind line_seed flit_err byte_err line_fields
+  read -r name seed fields <<< "$1"
+  # shellcheck disable=SC2086
+  list_fields $fields || return 1
+  want=$line_config
+  while read -r line_name kind line_seed flit_err byte_err line_fields; do
+    [ "$line_name" = "$name" ] || continue
+    [ -z "$seed" ] || [ "$line_seed" = "$seed" ] || continue
+    # shellcheck disable=SC2086
+    list_fields $line_fields || return 1
+    [ "$line_config" = "$want" ] || continue
+    test_seed=$line_seed
+    test_flit_err=$flit_err
+    test_byte_err=$byte_err
+    return 0
+  done < dv/tests/regress.list
+  # shellcheck disable=SC2086
+  list_fields $fields
+  test_seed=${seed:-1}
+  test_flit_err=0
+  test_byte_err=0
 }
 
 # Tell a wall-clock limit from a failure
@@ -63,8 +99,8 @@ timed_out() {
 # Run one test against the copy in $1 and print its outcome
 run_against() {
   local dir=$1 test=$2 log=$1/test.log
-  local name seed settings flit_err byte_err status
-  read -r name seed <<< "$test"
+  local name seed status
+  read -r name seed _ <<< "$test"
   case "$name" in
     *_unit)
       seed=$(awk -v n="$name" '$1 == n {print $3; exit}' dv/tests/regress.list)
@@ -79,20 +115,18 @@ run_against() {
       grep -q "^running" "$log" || { echo "no build"; return; }
       ;;
     *)
-      if [ ! -x "$dir/tb/Vbry_tb_top" ]; then
+      test_settings "$test" || { echo "no build"; return; }
+      if [ ! -x "$dir/tb$line_config/Vbry_tb_top" ]; then
         pool_take "$build_jobs"
-        build_tb "$dir" "$build_jobs"
+        build_tb "$dir" "$build_jobs" "$line_config"
         status=$?
         pool_give "$build_jobs"
         timed_out "$status" && { echo timeout; return; }
         [ "$status" -eq 0 ] || { echo "no build"; return; }
       fi
-      settings=$(awk -v n="$name" -v s="$seed" \
-        '$1 == n && (s == "" || $3 == s) {print $3, $4, $5; exit}' dv/tests/regress.list)
-      read -r seed flit_err byte_err <<< "${settings:-${seed:-1} 0 0}"
       pool_take 1
-      timeout -k 30 "$test_limit" bash dv/run_test.sh "$name" "$seed" "$flit_err" "$byte_err" \
-        "$dir" > "$log" 2>&1
+      timeout -k 30 "$test_limit" bash dv/run_test.sh "$name" "$test_seed" "$test_flit_err" \
+        "$test_byte_err" "$dir/tb$line_config" > "$log" 2>&1
       status=$?
       pool_give 1
       timed_out "$status" && { echo timeout; return; }
@@ -134,7 +168,7 @@ mutate() {
   fi
   echo "$outcome" > "$dir/outcome"
   # Keep the logs and the outcome, not the copy and its build, so that the rows fit on a small disk
-  [ "${MUTANT_KEEP:-0}" = 1 ] || rm -rf "$dir/rtl" "$dir/tb" "$dir/unit"
+  [ "${MUTANT_KEEP:-0}" = 1 ] || rm -rf "$dir/rtl" "$dir"/tb* "$dir/unit"
   if [ -z "$test" ] || [ "$outcome" = "line gone" ]; then
     echo "$id: $outcome"
   else
@@ -144,10 +178,12 @@ mutate() {
 
 # Run a test on an unmodified copy, so that a kill is the mutant's doing
 base_one() {
-  local test=$1 dir=$out/base/${1// /_} outcome
+  local test=$1 dir=$out/base/${1// /_} outcome tb
   mkdir -p "$dir"
   ln -sfn "$out/base/rtl" "$dir/rtl"
-  [ -d "$out/base/tb" ] && ln -sfn "$out/base/tb" "$dir/tb"
+  for tb in "$out"/base/tb*; do
+    [ -d "$tb" ] && ln -sfn "$tb" "$dir/${tb##*/}"
+  done
   outcome=$(run_against "$dir" "$test")
   echo "$outcome" > "$dir/outcome"
   case "$outcome" in
@@ -166,19 +202,33 @@ mapfile -t tests < <(for id in "${ids[@]}"; do row "$id" | cut -f 8; done | sed 
 rm -rf "$out/base"
 mkdir -p "$out/base"
 cp -r rtl "$out/base/rtl"
-top=0
+
+# Give each top-level test the simulator folder suffix of its settings, and list the suffixes
+# with the default one first
+declare -A test_config
+configs=()
 for test in "${tests[@]}"; do
-  [[ "$test" == *_unit ]] || top=1
+  [[ "$test" == *_unit ]] && continue
+  if ! test_settings "$test"; then
+    echo "mutants: unparsed simulator setting in the row test $test"
+    exit 1
+  fi
+  test_config[$test]=${line_config:--}
 done
+[ "${#test_config[@]}" -eq 0 ] || mapfile -t configs < <(printf '%s\n' "${test_config[@]}" | LC_ALL=C sort -u)
 
-# Take the baseline build's slots before anything else, because every top-level row waits for
-# that build. The rows then find every file that their change leaves alone in the compiler cache.
-[ "$top" = 0 ] || pool_take "$build_jobs"
+# Take the first baseline build's slots before anything else, because the top-level rows wait for
+# the baseline build of their settings. The rows then find every file that their change leaves
+# alone in the compiler cache. A build with other settings changes the symbol header that every
+# file includes, so it finds none of the default build's files there.
+[ "${#test_config[@]}" -eq 0 ] || pool_take "$build_jobs"
 
-# Start the unit tests and their rows, which build their own testbenches
+# Start the unit tests and their rows, which build their own testbenches, and the rows that name no
+# test, which build nothing
 unit_ids=()
 for id in "${ids[@]}"; do
-  if [[ "$(row "$id" | cut -f 8)" == *_unit ]]; then
+  test=$(row "$id" | cut -f 8)
+  if [[ "$test" == *_unit ]] || [ -z "$test" ]; then
     unit_ids+=("$id")
     mutate "$id" &
   fi
@@ -189,31 +239,51 @@ for test in "${tests[@]}"; do
   fi
 done
 
-# Build the baseline testbench, then start the top-level rows and tests
-if [ "$top" = 1 ]; then
-  echo "mutants: building the baseline testbench"
-  build_tb "$out/base" "$build_jobs"
+# Build the baseline testbench of one setting ($1, - for the default) in slots already taken when $2
+# is 1, then run the top-level rows and tests that use it
+base_setting() {
+  local config=${1#-} test id status
+  [ "$2" = 1 ] || pool_take "$build_jobs"
+  for test in "${!test_config[@]}"; do
+    [ "${test_config[$test]}" = "$1" ] && break
+  done
+  test_settings "$test"
+  echo "mutants: building the baseline testbench${config:+ for $config}"
+  build_tb "$out/base" "$build_jobs" "$config"
   status=$?
   pool_give "$build_jobs"
   if [ "$status" -ne 0 ]; then
-    tail -20 "$out/base/build.log"
-    echo "mutants: the unmodified design does not build"
-    wait
-    exit 1
+    tail -20 "$out/base/build$config.log"
+    echo "mutants: the unmodified design does not build${config:+ for $config}"
+    touch "$out/base/failed$config"
+    return 1
   fi
   for id in "${ids[@]}"; do
-    if [[ " ${unit_ids[*]} " != *" $id "* ]]; then
+    test=$(row "$id" | cut -f 8)
+    if [[ " ${unit_ids[*]} " != *" $id "* ]] && [ "${test_config[$test]}" = "$1" ]; then
       mutate "$id" &
     fi
   done
-  for test in "${tests[@]}"; do
-    if [[ "$test" != *_unit ]]; then
+  for test in "${!test_config[@]}"; do
+    if [ "${test_config[$test]}" = "$1" ]; then
       base_one "$test" &
     fi
   done
-fi
+  wait
+}
+
+# Build the baseline of every setting side by side
+first=1
+for config in "${configs[@]}"; do
+  base_setting "$config" "$first" &
+  first=0
+done
 echo "mutants: running ${#ids[@]} rows"
 wait
+if compgen -G "$out/base/failed*" > /dev/null; then
+  echo "mutants: a baseline testbench did not build, so no row counts"
+  exit 1
+fi
 
 base_failed=()
 for test in "${tests[@]}"; do

@@ -6,7 +6,7 @@ files under rtl/.
 
 ## The table
 
-mutants.tsv holds 30 rows. draw.py collected every line of the units' RTL that one of its fixed
+mutants.tsv holds 31 rows. draw.py collected every line of the units' RTL that one of its fixed
 operators can change, outside assertions, and split the lines into control and data by what they
 contain. It then drew 15 lines of each kind once with shuf from a fixed random source and wrote the
 first matching operator's result as the new text. draw.py leaves the test column empty. The column names
@@ -24,6 +24,18 @@ The rewrite of bry_unpack for whole-flit parsing removed the lines of M11, M19, 
 table. Four rows (M31 to M34) were then appended by draws with the seeds berehynia-2, berehynia-4 and berehynia-5, with
 their tests named before the first run.
 
+M35 is not drawn. It negates the bank select of the one-port RAM wrapper, rtl/prim/bry_ram_1rw.sv, a
+file that draw.py does not read, because draw.py draws from the units' files only. The wrapper's one
+instance is the replay RAM of bry_replay, hence the unit column. The wrapper selects a bank only when
+it maps the array onto fakeram7 tiles, which it does with BRY_ASAP7_MACROS defined, so the row's test
+runs on the simulator that MACROS=1 builds. The default simulator does not elaborate the line, so no
+test on it can fail for this row. Its test was named after a run of 85 of the 87 top-level lines of the
+list (all but drop_catch_up, which needs another reorder depth, and the line that dumps flits) against a
+tiled copy with the row applied: 13 of the 85 runs failed, each on the a_release_data assertion of
+bry_link_order_sva, which reports a released flit that does not carry its payload. With the error limit
+raised so that the run goes on past the assertion, rand_traffic seed 5, double_loss and
+retrain_during_replay also show wrong data and responses to the AXI BFMs at the ports.
+
 | column | content |
 |---|---|
 | id | row name, M01 onwards |
@@ -33,7 +45,7 @@ their tests named before the first run.
 | kind | control or data |
 | old | the line as drawn, without indentation |
 | new | the line after the operator |
-| test | pack_unit, protect_unit or reorder_unit, or a top-level test and its seed |
+| test | pack_unit, protect_unit or reorder_unit, or a top-level test and its seed, followed by the DEPTH=N, REORDER_DEPTH=N or MACROS=1 fields of its list line when it runs on another simulator |
 
 ## Running
 
@@ -50,8 +62,10 @@ old text and swaps in the new text with the same indentation. A unit row runs th
 with RTL_DIR pointing at the copy and with no time limit around it, because the unit script limits
 each of its own builds and runs. A top-level row builds the two-instance testbench from the copy
 with the runner's own Verilator options (the evaluation code is compiled at -Og) and runs dv/run_test.sh with the
-seed and error rates from dv/tests/regress.list. Before the rows, the unmodified design runs every
-test once, and the script stops if any of them fails. Up to four rows run at a time.
+seed and error rates from dv/tests/regress.list. The list line is the one with the test's name and seed whose
+simulator fields match those of the test column, and the copy is built with those settings. Before the rows, the unmodified design runs every
+test once, and the script stops if any of them fails. The unmodified design is built once for each set of
+simulator settings that the rows name, the builds side by side, and the rows of a setting start once its build is done. Up to four rows run at a time.
 
 ## Outcomes
 
