@@ -84,6 +84,7 @@ are installed into `build/venv` by the Makefile.
 | `make test TEST=replay_storm SEED=11 FLIT_ERR=1000 BYTE_ERR=100` | One test with channel errors |
 | `make test ... DEPTH=128` | The same with other replay and reorder depths, in a simulator of its own |
 | `make test ... REORDER_DEPTH=128` | The same with another reorder depth alone |
+| `make test ... MACROS=1` | The same with the RAM wrappers on the fakeram7 and fakeregfile tiles of synthesis and layout, with the tiles' simulation models, in a simulator of its own |
 | `make coverage` | Line, branch and cover-point figures from the data that `make test` left |
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds, the Verible format of every RTL file, and the port pin counts of `syn/config.mk` against the flat-port wrappers |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net, then `make parts` |
@@ -167,6 +168,7 @@ a feature not yet complete. The linked section describes it in full.
 | `credit_bound`, `resp_bound` proofs | Proved on narrow harnesses, framing to depth 14 only and the response bound to depth 44 | [Harness limits](doc/results.rst#harness-limits) |
 | Mutants M21, M25 | Their equivalence proofs are not run in CI, and eqy starts the unmatched registers undefined | [Mutants](doc/results.rst#mutants) |
 | Register map check | Counter widths are not compared, because the header gives no masks for them | [Regression and coverage](doc/results.rst#regression-and-coverage) |
+| RAM tiles in simulation | Eight top-level lines of the regression run on the tiled RAM wrappers of synthesis and layout, and the other tests on behavioral models only. The mutant draw reads the units' files and not the wrappers under `rtl/prim/` | [Running the tests](doc/verification.rst#running-the-tests) |
 | Top-level test gaps | Counter saturation, an event in the cycle of its clearing write, B ahead of R in packing, and two timeouts at 0 have no top-level check | [Verification](doc/verification.rst) |
 | Testbench weaknesses | A BID swap between writes with equal BRESP is not seen at the ports, two wire-check rules are the testbench's own where the specification is silent, and two take every retrain as starting a full resend, which the specification drops within `NAK_HOLDOFF` of an earlier one | [Regression and coverage](doc/results.rst#regression-and-coverage) |
 | Verilator `$past` | Stale values of combinational nets, so the checkers keep their own history in flops | [Regression and coverage](doc/results.rst#regression-and-coverage) |
