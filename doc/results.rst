@@ -224,12 +224,12 @@ Regression and coverage
      - Make target
    * - Regression
      - every test passes
-     - 91 of 91 runs pass in ``.ci/run`` on the present RTL, on a clean
+     - 99 of 99 runs pass in ``.ci/run`` on the present RTL, on a clean
        clone with an empty HOME.
      - ``make test``
    * - RTL line and branch coverage
      - at least 90% each
-     - 99.8% of lines (1,571 of 1,574), 97.9% of branches (1,452 of 1,483)
+     - 99.8% of lines (1,577 of 1,580), 97.9% of branches (1,470 of 1,501)
      - ``make test``, then ``make coverage``
    * - Cover points
      - every point hit
@@ -241,7 +241,7 @@ Regression and coverage
      - ``bry_link_resp_sva`` in every direction: longest wait for a response
        172 cycles against N = 2 x (31 + C) = 410 (``rand_traffic`` seed 5
        with errors), 624 against 1,436 in ``reset_quiet``, measured when the
-       regression had 55 runs. The checker is bound in all 87 top-level runs
+       regression had 55 runs. The checker is bound in all 95 top-level runs
        of the present list, which pass.
      - ``make test``
 
@@ -251,6 +251,11 @@ The testbench has these limits:
   model's table with ``sw/bry_regs.h``. The header gives no masks for the
   counter registers, so their widths are not compared, and the RTL's own
   offsets are checked only by the ``regs`` test in simulation.
+- Eight top-level lines run on the simulator that ``MACROS=1`` builds, with
+  the RAM wrappers on the tiles of synthesis and layout. Every other test
+  runs on the wrappers' behavioral models only, which never build the bank
+  select and read steering. The mutant draw reads the units' files only, so
+  no drawn row lies in the wrappers under ``rtl/prim/``.
 - In a bound checker, ``$past`` of a combinational net returned stale values
   with Verilator 5.052, so the checkers keep their own history in flops.
 - A swap of BID between two outstanding writes with the same BRESP cannot
@@ -288,7 +293,7 @@ Mutants
      - Make target
    * - Mutants
      - every row killed or waived, at most two waived
-     - 30 rows: the 28 rows of ``dv/mutants/ci.list`` killed, M21 and M25
+     - 31 rows: the 29 rows of ``dv/mutants/ci.list`` killed, M21 and M25
        waived
      - ``make mutants``
    * - Waived mutants
@@ -361,8 +366,9 @@ Proofs
    * - Proofs in CI
      - every proof of ``formal/ci.list`` passes within its limits
      - Pass in ``.ci/run`` on the present RTL, on a clean clone with an
-       empty HOME beside the mutants, the regression and a layout run, in
-       1,047 s. In ``.ci/run`` held to two cores (``taskset -c 6,7``) on an
+       empty HOME beside the simulator builds, the mutants and the
+       regression, in 1,616 s (1,047 s in an earlier run beside a layout
+       run). In ``.ci/run`` held to two cores (``taskset -c 6,7``) on an
        earlier tree, pass in 2,828 s beside the mutants and the regression,
        longest task ``resp_bound`` bmc 305 s against 1,020 s,
        ``credit_bound`` frame 259 s against 1,020 s. CI runs both handshake
@@ -455,15 +461,19 @@ CI run time
      - Make target
    * - CI run time
      - aims at half an hour
-     - 2,213 s (37 minutes) on eight cores beside layout runs, on a clean
+     - 2,250 s (38 minutes) on eight cores with no other job, on a clean
        clone of the present RTL with an empty HOME, all seven steps passing,
        a miss
      - ``bash .ci/run``
 
 ``.ci/run`` aims at half an hour and takes longer. On a clean clone of the
-present RTL with an empty HOME, on eight cores beside two layout runs, it
-took 2,213 s (37 minutes). The simulators took 1,968 s, then the regression
-150 s, with the mutants (2,198 s) and the proofs (1,047 s) beside them.
+present RTL with an empty HOME, on eight cores with no other job, it took
+2,250 s (38 minutes). The three simulators (default, ``REORDER_DEPTH=128``
+and ``MACROS=1``) took 1,368 s, then the regression 644 s, with the mutants
+(2,239 s) and the proofs (1,616 s) beside them. The last two mutant rows to
+end were M33 on the default simulator and M35 on the tiled one, 13 s
+apart. An earlier run on the tree before the tiled simulator, beside two
+layout runs, took 2,213 s.
 
 Held to two cores (``taskset -c 6,7``) beside a layout run on the other six,
 it passed in 4,299 s (72 minutes). The simulators took 1,132 s, then the

@@ -118,14 +118,14 @@ figure, with its conditions and the runs behind it, is in
 | In-order release delay of one lost flit | at most 192 + 24 = 216 cycles | 210 cycles | `make test TEST=lost_flit SEED=1` |
 | Corrupted resend, recovery | at most 216 + `NAK_HOLDOFF` + 2 = 474 cycles | 466 cycles | `make test TEST=resend_corrupt SEED=1` |
 | Ack loop | 192 cycles modeled | 191 cycles | `make test TEST=rd_stream SEED=3` |
-| Regression | every test passes | 91 of 91 runs pass in the CI run of the present RTL | `make test` |
+| Regression | every test passes | 99 of 99 runs pass in the CI run of the present RTL, 8 of them on the tiled RAM wrappers | `make test` |
 | RTL line and branch coverage | at least 90% each | 99.8% of lines, 97.9% of branches | `make test`, then `make coverage` |
 | Cover points | every point hit | 114 of 115 hit, 1 excluded | `make coverage` |
-| Mutants | every row killed or waived, at most two waived | 28 killed, M21 and M25 waived | `make mutants` |
+| Mutants | every row killed or waived, at most two waived | 29 killed, M21 and M25 waived | `make mutants` |
 | Proofs | the four properties of the requirements | every proof passes, some tasks bounded (2,316 s for all five at full depth) | `make formal` |
-| Proofs in CI | every proof of `formal/ci.list` passes within its limits | pass in 1,047 s in the CI run of the present RTL | `make formal PROOF=formal/ci.list` |
+| Proofs in CI | every proof of `formal/ci.list` passes within its limits | pass in 1,616 s in the CI run of the present RTL | `make formal PROOF=formal/ci.list` |
 | Murphi models | pass, under 5 minutes each | 4 runs pass in 7 s to 179 s on two threads; `link_window` was stopped at its 300 s limit in one earlier run at a load average near 15 | `make model` |
-| CI run time | aims at half an hour | 2,213 s (37 minutes) beside layout runs, a miss | `bash .ci/run` |
+| CI run time | aims at half an hour | 2,250 s (38 minutes) on a quiet machine, a miss | `bash .ci/run` |
 | Synthesis, slow corner (WC), 3.125 ns | no negative slack | worst setup slack +563.8 ps, TNS 0 | `make synth` |
 | Macros | every array over 4,096 bits in a macro | 8 fakeram7_256x256, 206 fakeregfile_128x64, 34 fakeregfile_64x64 | `make synth` |
 | Gate-level bring-up, reads and control outputs from X | pass, every control output known | pass on the netlist before the splits of `bry_protect_rx`, `bry_replay`, `bry_pack` and `bry_unpack_place`, not yet run on the present netlist | `make synth`, then `make gls` |
@@ -162,7 +162,7 @@ a feature not yet complete. The linked section describes it in full.
 | Gate-level simulation | `make gls` has not been run on the netlist of the present RTL, after the splits into layout parts | [Gate-level simulation](doc/implementation.rst#gate-level-simulation) |
 | Buffer sizes | 256-flit replay and reorder buffers and 512-beat R and W buffers from 8 KiB macros, against 128 flits and 256 beats in 32 KiB macros, because the smaller sizes missed 97% | [Buffer sizes](doc/implementation.rst#buffer-sizes) |
 | `replay_storm` at depths of 128 | 95.28% at worst over 30 seeds and below 97% at 12 of them, because the sender runs out of replay entries. With a reorder depth of 128 alone, below 97% at 3 of 7 seeds, because flits beyond the reorder buffer are dropped and resent | [Buffer depths of 128](doc/results.rst#buffer-depths-of-128) |
-| CI time | The half-hour aim is missed, because the mutant step alone takes 2,198 s on eight cores beside the other steps and layout runs | [CI run time](doc/results.rst#ci-run-time) |
+| CI time | The half-hour aim is missed, because the mutant step alone takes 2,239 s on eight cores beside the other steps | [CI run time](doc/results.rst#ci-run-time) |
 | Proof time limits | At a load average near 17 a task took up to 4.2 times its processor time against the 3 times that its limit allows, so a task can time out | [Time limits](doc/results.rst#time-limits) |
 | Murphi model time limit | `make model` stopped `link_window` at its 300 s limit on two threads at a load average near 15 (179 s at a load near 6), so it can stop a model on a loaded machine | [Protocol models](doc/results.rst#protocol-models) |
 | `credit_bound`, `resp_bound` proofs | Proved on narrow harnesses, framing to depth 14 only and the response bound to depth 44 | [Harness limits](doc/results.rst#harness-limits) |
