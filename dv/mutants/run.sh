@@ -219,8 +219,8 @@ done
 
 # Take the first baseline build's slots before anything else, because the top-level rows wait for
 # the baseline build of their settings. The rows then find every file that their change leaves
-# alone in the compiler cache. A build with other settings changes the symbol header that every
-# file includes, so it finds none of the default build's files there.
+# alone in the compiler cache. The tiled build found almost none of the default build's files in
+# the cache in a trial run, so the baselines of the settings build side by side.
 [ "${#test_config[@]}" -eq 0 ] || pool_take "$build_jobs"
 
 # Start the unit tests and their rows, which build their own testbenches, and the rows that name no
