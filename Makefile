@@ -21,15 +21,18 @@ TB_F     := dv/tb/bry_tb.f
 SVA_F    := dv/sva/bry_sva.f
 VENV     := $(BUILD)/venv
 PYTHON   := $(VENV)/bin/python3
-TB_CONFIG := $(shell bash dv/list_fields.sh --suffix $(if $(DEPTH),DEPTH=$(DEPTH)) \
-             $(if $(REORDER_DEPTH),REORDER_DEPTH=$(REORDER_DEPTH)) $(if $(MACROS),MACROS=$(MACROS)) || echo error)
+# DEPTH, REORDER_DEPTH and MACROS name the simulator's folder suffix and its Verilator arguments
+TB_SETTINGS := $(if $(DEPTH),DEPTH=$(DEPTH)) $(if $(REORDER_DEPTH),REORDER_DEPTH=$(REORDER_DEPTH)) \
+             $(if $(MACROS),MACROS=$(MACROS))
+TB_CONFIG := $(shell bash dv/list_fields.sh --suffix $(TB_SETTINGS) || echo error)
 $(if $(filter error,$(TB_CONFIG)),$(error DEPTH and REORDER_DEPTH take a whole number, MACROS only 1))
+TB_ARGS  := $(shell bash dv/list_fields.sh --args $(TB_SETTINGS))
 TB_DIR   := $(BUILD)/tb$(TB_CONFIG)
 TB_BIN   := $(TB_DIR)/Vbry_tb_top
 RTL_SRC  := $(shell sed -e 's/\#.*//' $(RTL_F) 2>/dev/null)
 TB_SRC   := $(wildcard dv/tb/*.sv dv/tests/*.svh dv/sva/*.sv)
-# MACROS=1 builds the RAM wrappers on the fakeram7 and fakeregfile tiles that synthesis and
-# layout use, with the simulation models of the tiles
+# Simulation models of the fakeram7 and fakeregfile tiles. MACROS=1 builds the RAM wrappers on
+# the tiles that synthesis and layout use, with these models.
 MACRO_SRC := $(wildcard dv/macro/*.sv)
 COV_VLT  := dv/coverage.vlt
 
@@ -52,8 +55,7 @@ LINT     := verilator --lint-only -Wall -Wno-UNUSEDPARAM rtl/bry_lint.vlt
 # The C++ is grouped into eight files whatever JOBS is. With fewer groups, the group that
 # holds the test program took most of a two-job build.
 VFLAGS   := --binary --timing --assert -Wno-fatal -x-initial unique -x-assign unique \
-            --build-jobs $(JOBS) --output-groups 8 -O2 -MAKEFLAGS OPT_FAST=-O1 $(if $(DEPTH),-GLinkDepth=$(DEPTH)) \
-            $(if $(REORDER_DEPTH),-GLinkReorderDepth=$(REORDER_DEPTH)) $(if $(MACROS),-DBRY_ASAP7_MACROS)
+            --build-jobs $(JOBS) --output-groups 8 -O2 -MAKEFLAGS OPT_FAST=-O1
 # The regression simulator counts line, branch and cover points, so make coverage only merges
 # the data that make test leaves.
 COV_FLAGS := --coverage-line --coverage-user $(COV_VLT)
@@ -101,7 +103,7 @@ parts:
 
 $(TB_BIN): $(RTL_SRC) $(TB_SRC) $(RTL_F) $(TB_F) $(SVA_F) $(COV_VLT) $(if $(MACROS),$(MACRO_SRC))
 	@mkdir -p $(TB_DIR)
-	verilator $(VFLAGS) $(COV_FLAGS) -f $(RTL_F) $(if $(MACROS),$(MACRO_SRC)) -f $(SVA_F) -f $(TB_F) \
+	verilator $(VFLAGS) $(TB_ARGS) $(COV_FLAGS) -f $(RTL_F) -f $(SVA_F) -f $(TB_F) \
 	  --top-module bry_tb_top -Mdir $(TB_DIR) \
 	  -o Vbry_tb_top > $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
 

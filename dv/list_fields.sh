@@ -3,16 +3,17 @@
 # Read the fields after byte_err of one regress.list line: known, DEPTH=N,
 # REORDER_DEPTH=N, MACROS=1 and FLIT_DUMP=N. Sets line_status, line_depth,
 # line_reorder, line_macros, line_config, the suffix of the simulator folder
-# that make test builds for those settings (empty for the default one), and
-# line_dump, the flit count to dump and check (empty for none). Any other field
-# fails the line.
+# that make test builds for those settings (empty for the default one),
+# line_args, the Verilator arguments of those settings, and line_dump, the flit
+# count to dump and check (empty for none). Any other field fails the line.
 list_fields() {
-  local field
+  local field macro_src
   line_status=
   line_depth=
   line_reorder=
   line_macros=
   line_config=
+  line_args=
   line_dump=
   for field in "$@"; do
     case "$field" in
@@ -28,6 +29,12 @@ list_fields() {
     esac
   done
   line_config=${line_depth:+_d$line_depth}${line_reorder:+_r$line_reorder}${line_macros:+_m}
+  line_args=${line_depth:+ -GLinkDepth=$line_depth}${line_reorder:+ -GLinkReorderDepth=$line_reorder}
+  if [ -n "$line_macros" ]; then
+    macro_src=("${BASH_SOURCE[0]%/*}"/macro/*.sv)
+    line_args="$line_args -DBRY_ASAP7_MACROS ${macro_src[*]}"
+  fi
+  line_args=${line_args# }
 }
 
 # Print every simulator setting that a list names, one a line, as DEPTH=N,
@@ -49,8 +56,8 @@ list_configs() {
   done < "$1"
 }
 
-# Give make the simulator folder suffix of some fields, or the simulator
-# settings of a list, when run rather than sourced
+# Give make the simulator folder suffix or the Verilator arguments of some
+# fields, or the simulator settings of a list, when run rather than sourced
 if [ "${BASH_SOURCE[0]}" = "$0" ]; then
   case "${1:-}" in
     --suffix)
@@ -58,13 +65,18 @@ if [ "${BASH_SOURCE[0]}" = "$0" ]; then
       list_fields "$@" || { echo "list_fields: bad simulator setting: $*" >&2; exit 1; }
       echo "$line_config"
       ;;
+    --args)
+      shift
+      list_fields "$@" || { echo "list_fields: bad simulator setting: $*" >&2; exit 1; }
+      echo "$line_args"
+      ;;
     --configs)
       [ -f "${2:-}" ] || { echo "list_fields: no list ${2:-}" >&2; exit 1; }
       configs=$(list_configs "$2") || exit 1
       [ -z "$configs" ] || sort -u <<< "$configs"
       ;;
     *)
-      echo "usage: $0 --suffix [DEPTH=N] [REORDER_DEPTH=N] [MACROS=1] | --configs LIST" >&2
+      echo "usage: $0 --suffix|--args [DEPTH=N] [REORDER_DEPTH=N] [MACROS=1] | --configs LIST" >&2
       exit 1
       ;;
   esac

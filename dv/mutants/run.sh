@@ -49,17 +49,14 @@ row() {
 
 source dv/list_fields.sh
 
-# Build the two-instance testbench from the copy in $1 with $2 compile jobs, into $1/tb$3 with
-# the simulator settings that list_fields last read when $3 is given
+# Build the two-instance testbench from the copy in $1 with $2 compile jobs, into $1/tb$3 with the
+# Verilator arguments $4 of that setting from list_fields
 build_tb() {
-  local dir=$1 config=${3:-} settings=() macros=()
-  if [ -n "$config" ]; then
-    settings=(${line_depth:+-GLinkDepth=$line_depth} ${line_reorder:+-GLinkReorderDepth=$line_reorder})
-    [ -z "$line_macros" ] || macros=(-DBRY_ASAP7_MACROS dv/macro/*.sv)
-  fi
+  local dir=$1 config=${3:-} args=()
+  read -r -a args <<< "${4:-}"
   sed -e "s#^rtl/#$dir/rtl/#" rtl/bry.f > "$dir/bry.f"
-  timeout -k 30 "$build_limit" verilator "${vflags[@]}" "${settings[@]}" --build-jobs "$2" -f "$dir/bry.f" \
-    "${macros[@]}" -f dv/sva/bry_sva.f -f dv/tb/bry_tb.f --top-module bry_tb_top -Mdir "$dir/tb$config" \
+  timeout -k 30 "$build_limit" verilator "${vflags[@]}" "${args[@]}" --build-jobs "$2" -f "$dir/bry.f" \
+    -f dv/sva/bry_sva.f -f dv/tb/bry_tb.f --top-module bry_tb_top -Mdir "$dir/tb$config" \
     -o Vbry_tb_top > "$dir/build$config.log" 2>&1
 }
 
@@ -118,7 +115,7 @@ run_against() {
       test_settings "$test" || { echo "no build"; return; }
       if [ ! -x "$dir/tb$line_config/Vbry_tb_top" ]; then
         pool_take "$build_jobs"
-        build_tb "$dir" "$build_jobs" "$line_config"
+        build_tb "$dir" "$build_jobs" "$line_config" "$line_args"
         status=$?
         pool_give "$build_jobs"
         timed_out "$status" && { echo timeout; return; }
@@ -203,9 +200,9 @@ rm -rf "$out/base"
 mkdir -p "$out/base"
 cp -r rtl "$out/base/rtl"
 
-# Give each top-level test the simulator folder suffix of its settings, and list the suffixes
-# with the default one first
-declare -A test_config
+# Give each top-level test the simulator folder suffix of its settings, keep the Verilator
+# arguments of each suffix, and list the suffixes with the default one first
+declare -A test_config config_args
 configs=()
 for test in "${tests[@]}"; do
   [[ "$test" == *_unit ]] && continue
@@ -214,6 +211,7 @@ for test in "${tests[@]}"; do
     exit 1
   fi
   test_config[$test]=${line_config:--}
+  config_args[${line_config:--}]=$line_args
 done
 [ "${#test_config[@]}" -eq 0 ] || mapfile -t configs < <(printf '%s\n' "${test_config[@]}" | LC_ALL=C sort -u)
 
@@ -244,12 +242,8 @@ done
 base_setting() {
   local config=${1#-} test id status
   [ "$2" = 1 ] || pool_take "$build_jobs"
-  for test in "${!test_config[@]}"; do
-    [ "${test_config[$test]}" = "$1" ] && break
-  done
-  test_settings "$test"
   echo "mutants: building the baseline testbench${config:+ for $config}"
-  build_tb "$out/base" "$build_jobs" "$config"
+  build_tb "$out/base" "$build_jobs" "$config" "${config_args[$1]}"
   status=$?
   pool_give "$build_jobs"
   if [ "$status" -ne 0 ]; then
