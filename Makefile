@@ -159,7 +159,7 @@ gls:
 	bash dv/gls/run.sh $(BUILD)/gls $(BUILD)/syn/results/asap7/bry_top/bry/1_2_yosys.v
 
 pnr:
-	bash syn/run.sh pnr $(BUILD)/pnr $(UNIT)
+	bash syn/run.sh pnr $(BUILD)/pnr "$(UNIT)"
 
 clean:
 	rm -rf $(BUILD)

@@ -142,8 +142,9 @@ def main():
         sys.exit(1)
     work = sys.argv[1]
     top = f"{work}/logs/asap7/bry_top"
-    units = sys.argv[2:] or sorted(
-        name for name in os.listdir(top) if name.startswith("bry_")) if os.path.isdir(top) else []
+    units = sys.argv[2:]
+    if not units and os.path.isdir(top):
+        units = sorted(name for name in os.listdir(top) if name.startswith("bry_"))
     if not units:
         print("pnr: no unit laid out")
         sys.exit(1)

@@ -34,22 +34,45 @@ run_sta() {
     sta -no_init -exit syn/sta.tcl > "$log" 2>&1 || { tail -20 "$log"; exit 1; }
 }
 
-if [ "$step" = pnr ]; then
-  [ -n "$unit" ] || { echo "pnr: name a unit (make pnr UNIT=bry_lsm)"; exit 1; }
-  [ -f "syn/${unit}_flat.sv" ] || { echo "pnr: no flat-port wrapper syn/${unit}_flat.sv"; exit 1; }
+# Lay out one unit through its flat-port wrapper and time the routed netlist
+# with the routed parasitics at both corners
+layout_unit() {
+  local unit=$1 results logs corner
+  [ -f "syn/${unit}_flat.sv" ] || { echo "pnr: no flat-port wrapper syn/${unit}_flat.sv"; return 1; }
   flow+=(BRY_UNIT="$unit" FLOW_VARIANT="$unit")
+  results="$work/results/asap7/bry_top/$unit"
+  logs="$work/logs/asap7/bry_top/$unit"
+  # A timing log left by an earlier run must not stand for this one
+  rm -f "$logs/sta_WC.log" "$logs/sta_BC.log"
 
   echo "pnr: running the flow on $unit to a routed design"
-  "${flow[@]}" finish
-
-  # Time the routed netlist with the routed parasitics
-  results="$work/results/asap7/bry_top/$unit"
+  "${flow[@]}" finish || { echo "pnr: the flow stopped on $unit"; return 1; }
   for corner in WC BC; do
     run_sta "$corner" "$results/6_final.v" "${unit}_flat" "$results/6_final.spef" \
-      "$work/logs/asap7/bry_top/$unit/sta_$corner.log"
+      "$logs/sta_$corner.log"
   done
-  python3 syn/pnr_report.py "$work" "$unit"
-  exit 0
+}
+
+if [ "$step" = pnr ]; then
+  # With no unit named, lay out every layout unit of a release in turn
+  read -r -a units <<< "$unit"
+  if [ "${#units[@]}" -eq 0 ]; then
+    read -r -a units <<< "$(flow_var BRY_LAYOUT_PARTS)"
+    [ "${#units[@]}" -gt 0 ] || { echo "pnr: no BRY_LAYOUT_PARTS from the flow"; exit 1; }
+    echo "pnr: laying out the ${#units[@]} layout units one after another"
+  fi
+  # Go on past a unit that fails, so that one run reports on every unit
+  stopped=()
+  for u in "${units[@]}"; do
+    ( layout_unit "$u" ) || stopped+=("$u")
+  done
+  status=0
+  python3 syn/pnr_report.py "$work" "${units[@]}" || status=1
+  if [ "${#stopped[@]}" -gt 0 ]; then
+    echo "pnr: fail: no complete layout of ${stopped[*]}"
+    status=1
+  fi
+  exit $status
 fi
 
 flow+=(FLOW_VARIANT=bry)
