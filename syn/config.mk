@@ -96,6 +96,17 @@ export CAP_MARGIN = 10
 
 export PLACE_DENSITY = 0.55
 
+# Repair slew with a 25% margin in the two units built around a CRC of the
+# whole flit. With the 10% margin bry_protect_rx_check routed with 4 slew
+# violations at WC on XOR inputs of that CRC (worst 324.4 ps against the
+# library's 320 ps), and without a margin bry_protect_tx had 3 (330.2 ps).
+# The parasitics extracted after detailed routing exceed the estimate from
+# global routing on these high-fanout nets, and no step after detailed
+# routing repairs slew.
+ifneq ($(filter $(BRY_UNIT),bry_protect_tx bry_protect_rx_check),)
+export SLEW_MARGIN = 25
+endif
+
 # Repair setup with a margin where a port-to-port path closes after global
 # routing but not after detailed routing. In bry_replay_valid the path from
 # the free index through the resend scan to the scan outputs had +4.1 ps
