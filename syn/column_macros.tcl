@@ -11,10 +11,11 @@ set channel $::env(BRY_COLUMN_CHANNEL)
 set tiles $::env(BRY_COLUMN_TILES)
 lassign $::env(BRY_COLUMN_ORIGIN) array_x array_y
 
-# Check the settings before any tile moves
-if { [catch {regexp -about $pattern} about] || [lindex $about 0] != 3 } {
-  error "column macros: BRY_COLUMN_PATTERN needs three groups (bank, half, column)"
+# A pattern of two groups (half, column) places a RAM of one bank
+if { [catch {regexp -about $pattern} about] || [lindex $about 0] ni {2 3} } {
+  error "column macros: BRY_COLUMN_PATTERN needs three groups (bank, half, column) or two (half, column)"
 }
+set banks [expr {[lindex $about 0] - 1}]
 if { ![string is double -strict $channel] || ![string is integer -strict $tiles] } {
   error "column macros: BRY_COLUMN_CHANNEL '$channel' or BRY_COLUMN_TILES '$tiles' is no number"
 }
@@ -22,7 +23,26 @@ if { [llength $::env(BRY_COLUMN_ORIGIN)] != 2 || ![string is double -strict $arr
   ![string is double -strict $array_y] } {
   error "column macros: BRY_COLUMN_ORIGIN '$::env(BRY_COLUMN_ORIGIN)' is not two numbers"
 }
+# Each pair of columns stacks its levels from the bottom: every bank of its
+# first column, then every bank of the next
 set levels 4
+if { [info exists ::env(BRY_COLUMN_LEVELS)] && $::env(BRY_COLUMN_LEVELS) ne "" } {
+  set levels $::env(BRY_COLUMN_LEVELS)
+}
+if { ![string is integer -strict $levels] || $levels < $banks || $levels % $banks != 0 } {
+  error "column macros: BRY_COLUMN_LEVELS '$levels' is no multiple of the $banks banks"
+}
+set columns_per_pair [expr {$levels / $banks}]
+
+# Leave a gap between levels, so that the lowest pin of a tile does not sit
+# next to the outline of the tile below it
+set gap 0
+if { [info exists ::env(BRY_COLUMN_GAP)] && $::env(BRY_COLUMN_GAP) ne "" } {
+  set gap $::env(BRY_COLUMN_GAP)
+}
+if { ![string is double -strict $gap] || $gap < 0 } {
+  error "column macros: BRY_COLUMN_GAP '$gap' is no length"
+}
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -36,7 +56,13 @@ foreach inst [$block getInsts] {
     continue
   }
   set name [$inst getName]
-  if { ![regexp -- $pattern $name -> bank half column] } {
+  if { $banks == 1 } {
+    set bank 0
+    set matched [regexp -- $pattern $name -> half column]
+  } else {
+    set matched [regexp -- $pattern $name -> bank half column]
+  }
+  if { !$matched } {
     error "column macros: no column for $name"
   }
 
@@ -55,8 +81,8 @@ foreach inst [$block getInsts] {
   }
   dict set taken $key $name
 
-  set pair [expr {$column / 2}]
-  set level [expr {2 * ($column % 2) + $bank}]
+  set pair [expr {$column / $columns_per_pair}]
+  set level [expr {$banks * ($column % $columns_per_pair) + $bank}]
   set x [expr {$array_x + $pair * $pair_pitch}]
   if { $half == 0 } {
     set orient MY
@@ -64,7 +90,7 @@ foreach inst [$block getInsts] {
     set orient R0
     set x [expr {$x + $macro_width + $channel}]
   }
-  set y [expr {$array_y + $level * $macro_height}]
+  set y [expr {$array_y + $level * ($macro_height + $gap)}]
 
   $inst setOrient $orient
   $inst setLocation [expr {round($x * $dbu)}] [expr {round($y * $dbu)}]
@@ -73,7 +99,7 @@ foreach inst [$block getInsts] {
 }
 
 # Check that every tile was placed
-puts "column macros: placed $placed $master tiles of $::env(DESIGN_NAME) in $levels levels"
+puts "column macros: placed $placed $master tiles of $::env(DESIGN_NAME) in $levels levels $gap um apart"
 if { $placed != $tiles } {
   error "column macros: expected $tiles tiles in $::env(DESIGN_NAME), found $placed"
 }

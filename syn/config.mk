@@ -142,9 +142,9 @@ export DIE_AREA = 0 0 $(BRY_SIDE) $(BRY_SIDE)
 export CORE_AREA = 2 2 $(BRY_CORE) $(BRY_CORE)
 endif
 
-# Size every other die from the utilization, except bry_reorder and
-# bry_unpack_rbuf below
-ifeq ($(filter $(BRY_UNIT),$(BRY_PIN_UNITS) bry_reorder bry_unpack_rbuf),)
+# Size every other die from the utilization, except bry_reorder,
+# bry_unpack_rbuf and bry_replay_send below
+ifeq ($(filter $(BRY_UNIT),$(BRY_PIN_UNITS) bry_reorder bry_unpack_rbuf bry_replay_send),)
 export CORE_UTILIZATION = 30
 endif
 
@@ -173,20 +173,26 @@ endif
 # Channel p takes columns 2p and 2p + 1 of both banks, in four levels from the
 # bottom: bank 0 column 2p, bank 1 column 2p, bank 0 column 2p + 1, bank 1
 # column 2p + 1. The two tiles of a level share their 64 write data bits, and
-# their read data meets at one multiplexer in the channel. The array is
-# 4 x 33.6 = 134.4 um tall. A ring of rows 10 um wide at the sides and 20 um
+# their read data meets at one multiplexer in the channel. The levels stand
+# 0.384 um (8 M4 tracks) apart, so the array is 4 x 33.6 + 3 x 0.384 =
+# 135.552 um tall. A ring of rows 10 um wide at the sides and about 20 um
 # above and below holds the port logic, inside a 2 um margin.
-ifneq ($(filter $(BRY_UNIT),bry_reorder bry_unpack_rbuf),)
+ifneq ($(filter $(BRY_UNIT),bry_reorder bry_unpack_rbuf bry_replay_send),)
 export MACRO_PLACEMENT_TCL = $(BRY_ROOT)/syn/column_macros.tcl
 # Start the array 21.6 um up rather than 22 um to keep the tile origins on the
 # 0.048 um M4 grid, so that their pins sit on tracks
 export BRY_COLUMN_ORIGIN = 12.0 21.6
+# Stacked with no gap, the lowest read data pin of each upper fakeram7_256x256
+# tile of bry_replay_send (0.048 um above its outline) kept one M4 spacing
+# violation against the tile below through 50 detailed-routing iterations, 4
+# in all. A gap of 8 M4 tracks keeps the tile origins on the grid.
+export BRY_COLUMN_GAP = 0.384
 endif
 
 # Lay out bry_reorder in 8 channels, because the automatic placement left
 # horizontal overflow beside its banks. The array is 8 x 28.8 = 230.4 um wide,
-# so the die is 230.4 + 2 x 12 = 254.4 um wide and 21.6 + 134.4 + 22 = 178 um
-# tall. The core is 48% utilized (20,832 um2 of cells and tiles).
+# so the die is 230.4 + 2 x 12 = 254.4 um wide and 21.6 + 135.552 + 20.848 =
+# 178 um tall. The core is 48% utilized (20,832 um2 of cells and tiles).
 ifeq ($(BRY_UNIT),bry_reorder)
 export DIE_AREA = 0 0 254.4 178
 export CORE_AREA = 2 2 252.4 176
@@ -235,5 +241,32 @@ export BRY_COLUMN_TILES = 68
 # edge and the odd ones next to the top.
 export PLACE_PINS_ARGS += -exclude left:* -exclude right:*
 # Stop at the grid step if a supply net misses a tile or a row
+export POST_PDN_TCL = $(BRY_ROOT)/syn/supply_check.tcl
+endif
+
+# Lay out bry_replay_send with its eight fakeram7_256x256 tiles (33.25 um by
+# 84 um, 523 signal pins on the west edge at a 0.144 um pitch) in two
+# channels. The first attempt, on a 30% utilized die of 281 um with the
+# automatic macro placement, was killed for memory in detailed routing at
+# 19.0 GB. The two banks of a RAM column share their 256 write data bits and
+# meet at one read multiplexer, so they face each other across a channel as
+# the two halves of a pair. Channel p takes columns 2p and 2p + 1 in two
+# levels. A channel takes 2 x 523 pins, so by the rule above it needs
+# 1,046 / 36.5 = 28.7 um, and 28.54 um makes the pair pitch of 95.04 um a
+# whole number of M5 tracks. The array is 2 x 95.04 = 190.08 um wide and
+# 2 x 84 + 0.384 = 168.384 um tall, so the die is 214.08 um by 21.6 +
+# 168.384 + 21.616 = 211.6 um, 45,301 um2 against 79,000 um2 before, of which the tiles take
+# 22,344 um2.
+ifeq ($(BRY_UNIT),bry_replay_send)
+export DIE_AREA = 0 0 214.08 211.6
+export CORE_AREA = 2 2 212.08 209.6
+# Take the half from the bank index of the RAM wrapper
+export BRY_COLUMN_PATTERN = g_bank\\?\[([01])\\?\]\.g_col\\?\[([0-9]+)\\?\]
+export BRY_COLUMN_CHANNEL = 28.54
+export BRY_COLUMN_TILES = 8
+export BRY_COLUMN_LEVELS = 2
+# Keep the 2,100 pins off the sides, so that each column meets its 256 bits of
+# payload and transmit row at the top or bottom edge, in line with its channel
+export PLACE_PINS_ARGS += -exclude left:* -exclude right:*
 export POST_PDN_TCL = $(BRY_ROOT)/syn/supply_check.tcl
 endif
