@@ -5,8 +5,8 @@ The block is implemented in ASAP7 with a single 320 MHz clock (3.125 ns),
 which the AXI, APB and PHY ports share. Timing is checked at the slow corner
 (WC) for setup and at the fast corner (BC) for hold. You synthesize and time
 the whole design with ``make synth``, simulate its netlist with ``make gls``
-and lay out one unit at a time with ``make pnr UNIT=name``. None of these
-runs in CI.
+and lay out every layout unit, one at a time, with ``make pnr``. None of
+these runs in CI.
 
 Synthesis
 ---------
@@ -148,14 +148,27 @@ wrapper.
 Layout
 ------
 
-Layout runs one unit at a time through a flat-port wrapper in ``syn/``, from
-the one ``syn/config.mk`` and ``syn/bry_top.sdc``. You name the unit or part
-as ``UNIT`` (``make pnr UNIT=bry_lsm``). A layout closes when every net is
-routed with no router DRC violation and no negative setup or hold slack, slew
-or capacitance violation at WC and BC.
+The block is laid out unit by unit, because it has 565,393 cells after
+synthesis, far past the 40,000 cells that a whole layout may have. Each unit
+goes through a flat-port wrapper in ``syn/``, from the one ``syn/config.mk``
+and ``syn/bry_top.sdc``. A layout closes when every net is routed with no
+router DRC violation and no negative setup or hold slack, slew or
+capacitance violation at WC and BC.
+
+``make pnr`` lays out the 28 layout units of ``BRY_LAYOUT_PARTS`` one after
+another, in the folder ``build/pnr``, and times each routed netlist with
+OpenSTA at both corners. A unit whose flow stops does not stop the run. At
+the end ``syn/pnr_report.py`` prints one result line per unit, and the
+command fails if any unit misses or has no complete layout. ``make pnr
+UNIT=bry_lsm`` lays out one unit, and ``UNIT`` may name several units, to
+share the units between machines. A second run in the same folder goes on
+from the last step of the flow that finished, so a run stopped for time or
+memory resumes there. A changed RTL file starts the flow again from
+synthesis, but a changed setting in ``syn/config.mk`` does not, so remove a
+unit's folders under ``build/pnr`` after changing its settings.
 
 A unit of 30,000 to 50,000 cells needs one to two and a half hours and 11 to
-19 GB on the machine of these runs, so run at most one layout at a time.
+19 GB on the machine of these runs, so ``make pnr`` runs one unit at a time.
 
 Port timing
 ~~~~~~~~~~~
@@ -361,7 +374,25 @@ places the tiles of ``bry_unpack_rbuf``. It reads the instance pattern, the
 channel width and the tile count of each unit from that unit's settings in
 ``syn/config.mk``, where the arithmetic of both floorplans is given.
 
-Placement and global routing repair slew and capacitance with a 10% margin.
+The eight fakeram7_256x256 tiles of ``bry_replay_send`` are placed by the
+same script as two pairs of columns in two levels, on a 214.08 um by
+211.6 um die with the port pins on the top and bottom edges. The two banks of
+a RAM column share their write data and meet at one read multiplexer, so
+they face each other across a 28.54 um channel, sized by the same rule from
+the 523 signal pins on each tile's edge. The automatic macro placement of
+the first attempt had given a 281 um die at 30% utilization. A pattern of two
+groups (half and column) and ``BRY_COLUMN_LEVELS`` tell the script of a RAM
+of one bank and of the levels in a pair. In all three column floorplans the
+levels stand 0.384 um (8 M4 tracks) apart (``BRY_COLUMN_GAP``). Stacked with
+no gap, the lowest read data pin of each upper fakeram7_256x256 tile, 0.048
+um above its outline, kept one M4 spacing violation against the tile below
+in detailed routing of ``bry_replay_send``.
+
+Placement and global routing repair slew and capacitance with a 10% margin,
+and slew with a 25% margin in ``bry_protect_tx`` and
+``bry_protect_rx_check``, whose CRC of the whole flit drives high-fanout
+nets whose extracted parasitics after detailed routing exceed the estimate
+from global routing.
 Every unit not yet closed was taken through pin placement with these
 settings (and ``bry_axi_mgr`` and ``bry_reorder`` through global placement),
 with every pin placed at least two tracks from the next. ``bry_unpack_axq``
@@ -377,7 +408,9 @@ Every row targets a routed layout at 320 MHz with no DRC violation, no
 negative slack and no slew or capacitance violation at WC and BC, with the
 port timing above. Each part was laid out from the present RTL with the
 present settings, and every figure comes from the run that its make target
-names.
+names. The rows from ``bry_protect_rx_check`` on were laid out two to three
+at a time on eight cores, four threads each, so their times are longer than
+a run alone would take.
 
 .. list-table::
    :header-rows: 1
@@ -449,6 +482,135 @@ names.
        0), 4,395 cells with 2 hold buffers, 0 slew and capacitance
        violations, 9 min, peak 2.1 GB.
      - ``make pnr UNIT=bry_unpack_bq``
+   * - ``bry_protect_rx_check``
+     - Pass on its second attempt (30% utilization, slew repaired with a 25%
+       margin): routed (29,204 nets), 0 DRC, setup WNS +1,441.6 ps at WC (TNS
+       0) and +1,988.6 ps at BC, hold +37.7 ps at WC and +20.2 ps at BC (TNS
+       0), 28,951 cells, no macro, 0 slew and capacitance violations at WC
+       and BC, 1 h 25 min in the flow's logs, peak 12.0 GB. The first
+       attempt, with the 10% margin, left 4 slew violations at WC inside the
+       CRC of the corrected flit (worst 324.4 ps against 320 ps).
+     - ``make pnr UNIT=bry_protect_rx_check``
+   * - ``bry_protect_rx_syndrome``
+     - Pass on its 111 um pin-sized die: routed (20,380 nets), 0 DRC, setup
+       WNS +2,106.5 ps at WC (TNS 0) and +2,411.7 ps at BC, hold +4.4 ps at
+       WC and +10.7 ps at BC (TNS 0), 21,135 cells, no macro, 0 slew and
+       capacitance violations at WC and BC, 50 min in the flow's logs, peak
+       9.2 GB.
+     - ``make pnr UNIT=bry_protect_rx_syndrome``
+   * - ``bry_replay_entry``
+     - Pass (30% utilization), its first layout: routed (21,846 nets), 0 DRC,
+       setup WNS +658.7 ps at WC (TNS 0) and +1,206.8 ps at BC, hold +87.2 ps
+       at WC and +47.6 ps at BC (TNS 0), 23,154 cells, no macro, 0 slew and
+       capacitance violations at WC and BC, 1 h 08 min in the flow's logs,
+       peak 8.3 GB.
+     - ``make pnr UNIT=bry_replay_entry``
+   * - ``bry_replay_free``
+     - Pass (30% utilization): routed (10,632 nets), 0 DRC, setup WNS
+       +1,291.0 ps at WC (TNS 0) and +1,893.7 ps at BC, hold +63.5 ps at WC
+       and +38.4 ps at BC (TNS 0), 11,528 cells, no macro, 0 slew and
+       capacitance violations at WC and BC, 30 min in the flow's logs, peak
+       6.2 GB.
+     - ``make pnr UNIT=bry_replay_free``
+   * - ``bry_replay_valid``
+     - Pass (30% utilization, setup repaired to a 50 ps margin): routed
+       (13,952 nets), 0 DRC, setup WNS +20.0 ps at WC (TNS 0) and +967.8 ps
+       at BC, hold +56.4 ps at WC and +24.2 ps at BC (TNS 0), 14,725 cells,
+       no macro, 0 slew and capacitance violations at WC and BC, 52 min in
+       the flow's logs, peak 7.9 GB. The margin left at WC is thin.
+     - ``make pnr UNIT=bry_replay_valid``
+   * - ``bry_unpack_place_control``
+     - Pass on its 64 um pin-sized die, its first layout: routed (7,506
+       nets), 0 DRC, setup WNS +1,588.4 ps at WC (TNS 0) and +2,063.4 ps at
+       BC, hold +80.3 ps at WC and +34.9 ps at BC (TNS 0), 6,846 cells, no
+       macro, 0 slew and capacitance violations at WC and BC, 23 min in the
+       flow's logs, peak 5.9 GB.
+     - ``make pnr UNIT=bry_unpack_place_control``
+   * - ``bry_replay_send``
+     - Pass on its second attempt, on the column floorplan of its eight
+       fakeram7_256x256 tiles (214.08 um by 211.6 um, levels 0.384 um apart):
+       routed (24,923 nets), 0 DRC, setup WNS +866.3 ps at WC (TNS 0) and
+       +1,309.1 ps at BC, hold +63.4 ps at WC and +36.7 ps at BC (TNS 0),
+       27,765 cells with 6,217 hold buffers from the clock tree step, 8
+       macros, 0 slew and capacitance violations at WC and BC, 1 h 06 min in
+       the flow's logs, peak 11.7 GB. Detailed routing took 46 min. The
+       first attempt, on the automatic macro placement, was killed for
+       memory in detailed routing at 19.0 GB. On the column floorplan with no
+       gap between levels, a run was stopped at the 53rd detailed-routing
+       iteration with 4 M4 spacing violations left, each between the lowest
+       read data pin of an upper tile and the tile below it.
+     - ``make pnr UNIT=bry_replay_send``
+   * - ``bry_pack_slice1``
+     - Pass (30% utilization), its first layout: routed (27,391 nets), 0
+       DRC, setup WNS +1,110.1 ps at WC (TNS 0) and +1,465.0 ps at BC, hold
+       +7.3 ps at WC and +8.4 ps at BC (TNS 0), 27,888 cells, no macro, 0
+       slew and capacitance violations at WC and BC, 1 h 35 min in the
+       flow's logs, peak 11.1 GB.
+     - ``make pnr UNIT=bry_pack_slice1``
+
+Layouts not closed
+~~~~~~~~~~~~~~~~~~
+
+These units have no closed layout with the present port timing and
+settings. Each row gives the best figure so far.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 64 20
+
+   * - Unit
+     - Measured
+     - Make target
+   * - ``bry_protect_tx``
+     - Not laid out with the present settings. The third attempt, with slew
+       repaired to a 25% margin as on ``bry_protect_rx_check``, passed
+       placement, the clock tree (1,820 hold buffers) and global routing with
+       0 overflow (37,855 nets), with setup +2,005.9 ps, hold +14.8 ps and no
+       slew violation in the estimate of that step, 39,284 instances, 26 min
+       in the flow's logs. Its detailed routing, which needed 16.7 GB in the
+       second attempt, was not run, for time and memory. The second
+       attempt, before any slew margin, with pins one track apart and ports
+       timed from a register: routed (36,799 nets), 0 DRC after 8
+       detailed-routing iterations, setup WNS +1,905.4 ps at WC (TNS 0) and
+       +2,419.4 ps at BC, hold +10.3 ps at WC and +10.8 ps at BC (TNS 0),
+       38,194 cells, 0 capacitance violations, but 3 slew violations at WC
+       (CRC pins of the row 1 checker, 330.2 ps against 320 ps), 2 h 20 min,
+       peak 16.7 GB. The first attempt was stopped for time 40% into the
+       first detailed-routing pass.
+     - ``make pnr UNIT=bry_protect_tx``
+   * - ``bry_unpack_place_data``
+     - Not finished in its first attempt (95 um pin-sized die). Placement,
+       the clock tree and global routing passed with 0 overflow (24,792
+       nets, 25,090 instances, setup +530.4 ps and hold +33.4 ps at that
+       step). Detailed routing was killed by the kernel for memory (signal 9)
+       in its third iteration, with 1,094 violations left after the second,
+       after 48 min at 9.4 GB, beside another layout run and a CI run. It
+       was not run again, for time.
+     - ``make pnr UNIT=bry_unpack_place_data``
+   * - ``bry_reorder``
+     - Not routed in three attempts. The third attempt, on the column
+       floorplan of its 62 tiles with the levels 0.384 um apart, passed
+       placement, the clock tree (2,550 hold buffers) and global routing with
+       0 overflow (42,077 nets, 452,274 um of wire, 260 more hold buffers),
+       with setup +603.9 ps and hold +10.0 ps at that step and 48,694
+       instances, 26 min in the flow's logs to the end of global routing,
+       peak 1.5 GB. Its detailed routing was not run, for time. The second attempt, on the
+       automatic macro placement with a 6 um halo, still had overflow after
+       30 extra global-routing iterations (about three hours). The first, with
+       a 2 um halo, stopped in clock tree synthesis when detailed placement
+       could not legalize 6,329 hold buffers.
+     - ``make pnr UNIT=bry_reorder``
+   * - ``bry_unpack_rbuf``
+     - Not routed in two attempts. The second attempt, on the column
+       floorplan of its 68 tiles with the levels 0.384 um apart, passed
+       placement, the clock tree (3,140 hold buffers) and global routing with
+       0 overflow (50,856 nets, 521,369 um of wire), with setup +1,170.9 ps
+       and hold +19.1 ps at that step and 56,972 instances, 39 min in the
+       flow's logs to the end of global routing, peak 1.7 GB. Its detailed
+       routing was not run, for time. The first attempt, on the automatic macro placement, was stopped
+       for time after 1 h 11 min, at the 15th of 30 extra global-routing
+       iterations to remove overflow, after 7,161 hold buffers.
+     - ``make pnr UNIT=bry_unpack_rbuf``
 
 Layouts with the earlier port timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -456,7 +618,8 @@ Layouts with the earlier port timing
 The runs below timed every port of a part from the clock pin of one of its
 registers, including ``rst_n`` and the pins that carry the block's PHY, AXI
 and APB ports, so the hold of those ports was never checked. They count
-toward no release, and each of these parts is to be laid out again. Their
+toward no release, and each of these parts is to be laid out again. None of
+them was laid out again after the port timing changed. Their
 figures remain a guide to what each part needs. Every row targets a routed
 layout at 320 MHz with no DRC violation and no negative slack at WC and BC.
 The later rows also target no slew or capacitance violation.
@@ -511,16 +674,6 @@ The later rows also target no slew or capacitance violation.
        WC and BC, 1 h 02 min in the flow's logs (1 h 03 min 28 s wall
        clock), peak 11.5 GB (12.0 GB resident).
      - ``make pnr UNIT=bry_axi_sub_wstage``
-   * - ``bry_protect_rx_syndrome``
-     - Pass on its 111 um pin-sized die (pins two tracks apart, 10% slew and
-       capacitance margin): routed (20,365 nets), 0 DRC after 5
-       detailed-routing iterations (3,602 violations after the first), setup
-       WNS +2,107.1 ps at WC (TNS 0) and +2,421.1 ps at BC, hold +4.1 ps at
-       WC and +10.5 ps at BC (TNS 0), 21,120 cells with 385 hold buffers, no
-       macro, 0 slew and capacitance violations at WC and BC, 29 min in the
-       flow's logs (30 min 32 s wall clock), peak 9.1 GB (9.6 GB resident),
-       for 10 minutes of it beside another layout run.
-     - ``make pnr UNIT=bry_protect_rx_syndrome``
    * - ``bry_protect_rx_correct``
      - Pass on its 147 um pin-sized die (pins two tracks apart, 10% slew and
        capacitance margin): routed (22,425 nets), 0 DRC after 5
@@ -534,156 +687,34 @@ The later rows also target no slew or capacitance violation.
        run again from the saved global route (16 min and 27 min 5 s wall
        clock).
      - ``make pnr UNIT=bry_protect_rx_correct``
-   * - ``bry_replay_free``
-     - Pass (30% utilization, pins two tracks
-       apart, 10% slew and capacitance margin): routed (10,623 nets), 0 DRC
-       after 5 detailed-routing iterations (2,698 violations after the
-       first), setup WNS +1,294.5 ps at WC (TNS 0) and +1,896.4 ps at BC,
-       hold +38.2 ps at WC and +25.6 ps at BC (TNS 0), 11,519 cells with no
-       hold buffer, no macro, 0 slew and capacitance violations at WC and
-       BC, 15 min in the flow's logs (16 min 26 s wall clock), peak 5.6 GB
-       (5.9 GB resident).
-     - ``make pnr UNIT=bry_replay_free``
-   * - ``bry_replay_valid``
-     - First attempt (30% utilization, pins two
-       tracks apart, 10% slew and capacitance margin, no setup margin):
-       routed (13,951 nets), 0 DRC after 7 detailed-routing iterations (8,621
-       violations after the first), but setup WNS -6.3 ps at WC (TNS -14.3
-       ps on three bits of ``second``) and +950.8 ps at BC, hold +94.8 ps at
-       WC and +57.0 ps at BC (TNS 0), 14,724 cells with no hold buffer, no
-       macro, 0 slew and capacitance violations at WC and BC, 24 min in the
-       flow's logs (25 min 43 s wall clock), peak 6.2 GB (6.6 GB resident).
-       The failing path runs from the ``free_index`` port through the valid
-       bit it clears and the resend scan to the ``second`` port, with 625
-       ps of port budget at each end. The flow estimated +4.1 ps on it after
-       global routing, so its repair saw no violation.
-
-       Second attempt, the same with setup repaired to a 50 ps margin: pass.
-       Routed (13,951 nets), 0 DRC after 5 detailed-routing iterations (8,855
-       violations after the first), setup WNS +0.6 ps at WC (TNS 0) and
-       +944.7 ps at BC, hold +95.9 ps at WC and +57.9 ps at BC (TNS 0),
-       14,724 cells, no macro, 0 slew and capacitance violations at WC and
-       BC, 30 min in the flow's logs (31 min 47 s wall clock), peak 6.5 GB
-       (6.8 GB resident). The repair brought the flow's estimate after global
-       routing to +53.2 ps, and the extracted parasitics took 52.6 ps of it,
-       so the margin left at WC is thin.
-     - ``make pnr UNIT=bry_replay_valid``
-   * - ``bry_replay_send``
-     - Not finished in its first attempt (30% utilization, automatic macro
-       placement, pins two tracks apart, 10% slew and capacitance margin).
-       Placement, the clock tree and global routing passed, and detailed
-       routing was killed for memory at 70% of its first iteration, with
-       3,125 violations, 17.9 GB in the router and 19.0 GB resident, after
-       35 min 52 s. Routability-driven placement ended with a routing
-       overflow estimate of 422, and the hold repair inserted 5,130 buffers
-       at the clock tree step (1,089 endpoints, worst -65.5 ps, on the write
-       holding register beside the eight fakeram7_256x256 macros) and 1,229
-       after global routing, so the 13,201 cells of synthesis grew by half.
-       The second attempt needs a floorplan of its own for the macros, like
-       that of ``bry_unpack_rbuf``.
-     - ``make pnr UNIT=bry_replay_send``
-   * - ``bry_protect_rx_check``
-     - First attempt (30% utilization, pins two
-       tracks apart, 10% slew and capacitance margin): routed (29,131 nets),
-       0 DRC after 5 detailed-routing iterations (6,471 violations after the
-       first), setup WNS +1,380.7 ps at WC (TNS 0) and +1,988.6 ps at BC,
-       hold +36.4 ps at WC and +23.7 ps at BC (TNS 0), 28,871 cells, no
-       macro, 0 capacitance violations, but 4 slew violations at WC on input
-       pins inside the CRC of the corrected flit (worst 324.4 ps against 320
-       ps), so it fails. 44 min in the flow's logs (46 min 25 s wall clock),
-       peak 12.2 GB (12.8 GB resident). The 10% margin applies to the
-       repairs at placement and after global routing, and the extracted
-       parasitics after detailed routing raised these four slews past the
-       limit, as on ``bry_protect_tx``.
-     - ``make pnr UNIT=bry_protect_rx_check``
-   * - ``bry_unpack_rbuf``
-     - Not finished in its first attempt (30% utilization, pins two tracks
-       apart, 10% slew and capacitance margin), stopped for time after 1 h
-       11 min beside a CI run and a regression run. Placement and clock tree
-       passed, and the hold repair inserted 7,161 hold buffers (47,086 cells
-       before, 54,247 after). Routability-driven placement ended with a
-       routing overflow estimate of 660, and global routing was at its 15th
-       of 30 extra iterations to remove overflow when stopped. The second
-       attempt is prepared and not yet run: its 68 tiles are placed as
-       column pairs facing 15.92 um channels on a 317.76 um by 178 um die
-       (``syn/column_macros.tcl``), because the automatic placement
-       had set the two halves of a RAM column 86 um apart on average, so
-       their shared write data nets crossed other tiles. Taken through the
-       clock tree step alone, routability-driven placement ended with an
-       overflow estimate of 0.26, the hold repair inserted 5,890 buffers,
-       and setup was +1,262.7 ps and hold +10.0 ps (TNS 0). One global
-       routing pass without congestion iterations, run by hand after the
-       clock tree, left 550 overflowed resources (38,311 on the first
-       floorplan before hold repair). The hold buffers come from clock skew
-       between the tile and register trees (157.6 ps for hold), which a
-       floorplan does not change.
-     - ``make pnr UNIT=bry_unpack_rbuf``
-   * - ``bry_protect_tx``
-     - Not closed in two attempts. Second attempt, pins one track apart,
-       30% utilization: routed (36,799 nets), 0 DRC after 8 detailed-routing
-       iterations (8,413 violations after the first), setup WNS +1,905.4 ps
-       at WC (TNS 0) and +2,419.4 ps at BC, hold +10.3 ps at WC and +10.8 ps
-       at BC (TNS 0), 38,194 cells, 0 capacitance violations, but 3 slew
-       violations at WC (CRC pins of the row 1 checker, 330.2 ps against
-       320 ps), 2 h 20 min, peak 16.7 GB (detailed routing, 5 threads, beside
-       the CI and synthesis runs). The flow now repairs slew and capacitance
-       with a 10% margin, which this run did not have. The first attempt was
-       stopped for time 40% into the first detailed-routing pass.
-     - ``make pnr UNIT=bry_protect_tx``
-   * - ``bry_reorder``
-     - Not routed in two attempts. Second attempt, 6 um macro halo, 30%
-       utilization: placement and clock tree passed (59,336 instances after
-       1,727 hold buffers, setup slack +279.2 ps and hold +10.0 ps after the
-       clock tree, TNS 0). Global routing still had overflow, horizontal
-       congestion next to the row banks, after 30 extra iterations (about
-       three hours). The router then dropped the clock net's non-default
-       rule and began a second round of 30, in which the run was stopped for
-       time. First attempt, 2 um halo and 40% utilization: stopped in clock
-       tree synthesis, when detailed placement could not legalize 6,329 hold
-       buffers.
-     - ``make pnr UNIT=bry_reorder``
 
 Open layout work
 ~~~~~~~~~~~~~~~~
 
-Of the 28 layout units, nine pass with the present port timing:
+Of the 28 layout units, 17 pass with the present port timing and settings:
 ``bry_lsm``, ``bry_axi_sub_axq``, ``bry_axi_sub_wtab``, ``bry_axi_sub_rtab``,
 ``bry_axi_sub_ctrl``, ``bry_pack_select``, ``bry_unpack_bq``,
-``bry_unpack_credit`` and ``bry_replay_ctrl``. The
-``bry_lsm`` layout closed on its second attempt, on a larger die. The other
-units stand as follows:
+``bry_unpack_credit``, ``bry_replay_ctrl``, ``bry_protect_rx_syndrome``,
+``bry_protect_rx_check``, ``bry_replay_free``, ``bry_replay_valid``,
+``bry_replay_entry``, ``bry_replay_send``, ``bry_unpack_place_control`` and
+``bry_pack_slice1``. So ``make pnr`` fails. The other units stand as follows:
 
-- ``bry_axi_mgr``, ``bry_unpack_axq``,
-  ``bry_unpack_parse``, ``bry_axi_sub_wstage``,
-  ``bry_protect_rx_syndrome``, ``bry_protect_rx_correct``,
-  ``bry_replay_free`` and ``bry_replay_valid`` closed with the earlier port
-  timing and are to be laid out again. ``bry_axi_mgr`` and
+- ``bry_axi_mgr``, ``bry_unpack_axq``, ``bry_unpack_parse``,
+  ``bry_axi_sub_wstage`` and ``bry_protect_rx_correct`` closed with the
+  earlier port timing and were not laid out again. ``bry_axi_mgr`` and
   ``bry_axi_sub_wstage`` carry AXI ports, so they will need hold buffers on
   those inputs as ``bry_lsm`` did.
-- ``bry_protect_tx`` did not close in two attempts. Its best run routed with
-  0 DRC and no negative slack at WC and BC, but had 3 slew violations at WC
-  on CRC pins (330.2 ps against 320 ps), and it ran before the 10% slew
-  margin was set.
-- ``bry_reorder`` did not route in two attempts. Its best run passed the
-  clock tree with setup +279.2 ps and hold +10.0 ps, TNS 0, and global
-  routing left horizontal congestion beside the row banks. It now has its
-  tiles placed as columns facing routing channels, taken through global
-  placement only, so its two further attempts are still to run.
-- The first attempt at ``bry_unpack_rbuf`` was stopped for time in global
-  routing with overflow, after 7,161 hold buffers. Its second attempt, on a
-  column floorplan like that of ``bry_reorder``, is still to run. On that
-  floorplan the grid step removes the M2 to M5 vias at three straps (472
-  PDN-0195 warnings), and the supply check finds both nets connected to
-  every tile and row.
-- The first attempt at ``bry_replay_send`` ran out of memory in detailed
-  routing, after hold repair had added 6,359 buffers beside its eight
-  macros. It needs a macro floorplan before its second attempt.
-- The first attempt at ``bry_protect_rx_check`` routed with 0 DRC and no
-  negative slack, but left 4 slew violations at WC in its CRC (worst 324.4
-  ps against 320 ps).
-- ``bry_replay_entry``, ``bry_unpack_wbuf``, the two parts of
-  ``bry_unpack_place`` and the two bit slices of ``bry_pack`` have not been
-  laid out.
+- ``bry_protect_tx``, ``bry_reorder`` and ``bry_unpack_rbuf`` passed global
+  routing with 0 overflow on their present settings, and their detailed
+  routing was not run, for time (`Layouts not closed`_).
+- ``bry_unpack_place_data`` passed global routing, and its detailed
+  routing was killed for memory beside other runs and not run again.
+- ``bry_unpack_wbuf`` and ``bry_pack_slice0`` have not been laid out.
+
+On the column floorplans the grid step removes the M2 to M5 vias at some
+straps (714 PDN-0195 warnings on ``bry_reorder`` and 481 on
+``bry_unpack_rbuf``, none on ``bry_replay_send``), and the supply check
+finds both nets connected to every tile and row of all three.
 
 The settings leave these open points:
 
@@ -696,8 +727,8 @@ The settings leave these open points:
   run. The rule's figures are written again in that script, and the wrappers
   themselves are not linted.
 - On the ``bry_reorder`` floorplan the grid step removes the vias to M2 where
-  three VDD straps overlap the start of the channel rows by 0.012 um (708
-  PDN-0195 warnings). It places no via where two VSS straps overlap the ends
+  three VDD straps overlap the start of the channel rows by 0.012 um (714
+  PDN-0195 warnings with the levels 0.384 um apart). It places no via where two VSS straps overlap the ends
   of tile pins by 0.02 um (352 PDN-0110). OpenROAD's ``check_power_grid
   -floorplanning`` finds VDD and VSS connected to every tile and every row,
   and the flow of this unit now stops at the grid step if either net is not

@@ -95,7 +95,8 @@ are installed into `build/venv` by the Makefile.
 | `make mutants` | The mutant rows of `dv/mutants/ci.list`, each on a copy of the RTL |
 | `make synth` | ASAP7 synthesis, setup timing at the slow corner and hold timing at the fast corner |
 | `make gls` | Gate-level simulation of the synthesized netlist in Icarus, outside CI (about 11 GB of memory) |
-| `make pnr UNIT=bry_lsm` | Layout of one unit through the OpenROAD flow, outside CI |
+| `make pnr` | Layout of all 28 layout units of `BRY_LAYOUT_PARTS` in `syn/config.mk`, one after another through the OpenROAD flow, outside CI. It goes on past a unit that fails, prints one result line per unit, and fails unless every unit closes. One unit runs at a time, in up to 19 GB of memory. The 17 units that close took 10 h 34 min together in the flow's logs, so the whole run takes most of a day |
+| `make pnr UNIT=bry_lsm` | Layout of one unit; `UNIT="bry_lsm bry_axi_mgr"` lays out the units it names in turn |
 | `dv/sweep.sh build/tb LIST OUT` | Seed sweep of top-level tests from a job list such as `dv/tests/sweep.list`, two at a time, with one result line per run |
 | `dv/sweep.sh build/tb_d128 dv/tests/sweep_depth128.list OUT` | `replay_storm` at seeds 1 to 30 on the simulator that `make sim DEPTH=128` builds, because the sweep cannot set the depths itself |
 
@@ -129,7 +130,7 @@ figure, with its conditions and the runs behind it, is in
 | Synthesis, slow corner (WC), 3.125 ns | no negative slack | worst setup slack +563.8 ps, TNS 0 | `make synth` |
 | Macros | every array over 4,096 bits in a macro | 8 fakeram7_256x256, 206 fakeregfile_128x64, 34 fakeregfile_64x64 | `make synth` |
 | Gate-level bring-up, reads and control outputs from X | pass, every control output known | pass on the netlist before the splits of `bry_protect_rx`, `bry_replay`, `bry_pack` and `bry_unpack_place`, not yet run on the present netlist | `make synth`, then `make gls` |
-| Layout at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC, ports timed from the `clk` port | 9 of the 28 layout units pass | `make pnr UNIT=name` for each unit |
+| Layout at 320 MHz | routed, no DRC, no negative slack, slew or capacitance violation at WC and BC, ports timed from the `clk` port | 17 of the 28 layout units pass, so `make pnr` fails | `make pnr` |
 | Logic outside the layout units | none | none | `make parts` |
 
 ## Release status
@@ -138,10 +139,15 @@ This is not version 1.0. A release needs every cell of `bry_top` in one of
 the 28 layout units of `BRY_LAYOUT_PARTS` in `syn/config.mk` (`make parts`,
 which passes) and every one of those units to close at 320 MHz under `make
 pnr`, with the block's ports timed from the `clk` port
-([Port timing](doc/implementation.rst#port-timing)). 9 of the 28 close so
-far: `bry_lsm`, `bry_axi_sub_axq`, `bry_axi_sub_wtab`, `bry_axi_sub_rtab`,
-`bry_axi_sub_ctrl`, `bry_pack_select`, `bry_unpack_bq`, `bry_unpack_credit`
-and `bry_replay_ctrl`. No data
+([Port timing](doc/implementation.rst#port-timing)). The block has 565,393
+cells after synthesis, so it is laid out unit by unit, never whole and never
+at reduced sizes: `make pnr` lays out all 28 units one after another and
+fails unless each closes. 17 of the 28 close so far: `bry_lsm`,
+`bry_axi_sub_axq`, `bry_axi_sub_wtab`, `bry_axi_sub_rtab`,
+`bry_axi_sub_ctrl`, `bry_pack_select`, `bry_unpack_bq`, `bry_unpack_credit`,
+`bry_replay_ctrl`, `bry_protect_rx_syndrome`, `bry_protect_rx_check`,
+`bry_replay_free`, `bry_replay_valid`, `bry_replay_entry`,
+`bry_replay_send`, `bry_unpack_place_control` and `bry_pack_slice1`. No data
 corruption or hang is known, and every feature is built and tested at the top
 level.
 
@@ -152,7 +158,7 @@ a feature not yet complete. The linked section describes it in full.
 
 | Item | Reason | Section |
 |---|---|---|
-| Layout | 19 of 28 layout units not closed: 8 closed when their ports were timed from a register and must be laid out again, `bry_protect_tx` and `bry_protect_rx_check` have 3 and 4 slew violations in their CRC, `bry_reorder` and `bry_unpack_rbuf` did not finish routing, `bry_replay_send` ran out of memory in routing, 6 not yet run | [Open layout work](doc/implementation.rst#open-layout-work) |
+| Layout | `make pnr` fails: 11 of 28 layout units not closed. 5 closed when their ports were timed from a register and were not laid out again. `bry_protect_tx`, `bry_reorder` and `bry_unpack_rbuf` pass global routing with 0 overflow and their detailed routing was not run (the best routed `bry_protect_tx` had 3 slew violations, 330.2 ps against 320 ps, before its 25% slew margin). `bry_unpack_place_data` passed global routing and its detailed routing was killed for memory beside other runs. `bry_unpack_wbuf` and `bry_pack_slice0` have not been laid out | [Open layout work](doc/implementation.rst#open-layout-work) |
 | Port hold buffers | Inputs timed from the `clk` port need the clock tree's insertion delay in hold buffers: 11,988 in `bry_lsm`, nearly as many as its own cells, on a die of 18% utilization | [Port timing](doc/implementation.rst#port-timing) |
 | Paths between parts | Each part assumes a fifth of the period at its pins. The resend scan path of `bry_replay` leaves `bry_replay_ctrl` 1,344 ps after the clock, so only the synthesis of the whole unit times it (+367.3 ps at WC) | [Parts](doc/implementation.rst#parts) |
 | Part check | `make parts` matches a part by its module, so a part covers every instance of that module, even with other parameters | [Parts](doc/implementation.rst#parts) |
