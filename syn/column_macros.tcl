@@ -11,11 +11,20 @@ set channel $::env(BRY_COLUMN_CHANNEL)
 set tiles $::env(BRY_COLUMN_TILES)
 lassign $::env(BRY_COLUMN_ORIGIN) array_x array_y
 
+# Read a setting that the unit may leave unset
+proc optional_setting { setting default } {
+  if { [info exists ::env($setting)] && $::env($setting) ne "" } {
+    return $::env($setting)
+  }
+  return $default
+}
+
 # A pattern of two groups (half, column) places a RAM of one bank
 if { [catch {regexp -about $pattern} about] || [lindex $about 0] ni {2 3} } {
   error "column macros: BRY_COLUMN_PATTERN needs three groups (bank, half, column) or two (half, column)"
 }
 set banks [expr {[lindex $about 0] - 1}]
+set fields [expr {$banks == 1 ? {half column} : {bank half column}}]
 if { ![string is double -strict $channel] || ![string is integer -strict $tiles] } {
   error "column macros: BRY_COLUMN_CHANNEL '$channel' or BRY_COLUMN_TILES '$tiles' is no number"
 }
@@ -25,10 +34,7 @@ if { [llength $::env(BRY_COLUMN_ORIGIN)] != 2 || ![string is double -strict $arr
 }
 # Each pair of columns stacks its levels from the bottom: every bank of its
 # first column, then every bank of the next
-set levels 4
-if { [info exists ::env(BRY_COLUMN_LEVELS)] && $::env(BRY_COLUMN_LEVELS) ne "" } {
-  set levels $::env(BRY_COLUMN_LEVELS)
-}
+set levels [optional_setting BRY_COLUMN_LEVELS 4]
 if { ![string is integer -strict $levels] || $levels < $banks || $levels % $banks != 0 } {
   error "column macros: BRY_COLUMN_LEVELS '$levels' is no multiple of the $banks banks"
 }
@@ -36,10 +42,7 @@ set columns_per_pair [expr {$levels / $banks}]
 
 # Leave a gap between levels, so that the lowest pin of a tile does not sit
 # next to the outline of the tile below it
-set gap 0
-if { [info exists ::env(BRY_COLUMN_GAP)] && $::env(BRY_COLUMN_GAP) ne "" } {
-  set gap $::env(BRY_COLUMN_GAP)
-}
+set gap [optional_setting BRY_COLUMN_GAP 0]
 if { ![string is double -strict $gap] || $gap < 0 } {
   error "column macros: BRY_COLUMN_GAP '$gap' is no length"
 }
@@ -56,13 +59,8 @@ foreach inst [$block getInsts] {
     continue
   }
   set name [$inst getName]
-  if { $banks == 1 } {
-    set bank 0
-    set matched [regexp -- $pattern $name -> half column]
-  } else {
-    set matched [regexp -- $pattern $name -> bank half column]
-  }
-  if { !$matched } {
+  set bank 0
+  if { ![regexp -- $pattern $name -> {*}$fields] } {
     error "column macros: no column for $name"
   }
 

@@ -187,6 +187,12 @@ export BRY_COLUMN_ORIGIN = 12.0 21.6
 # violation against the tile below through 50 detailed-routing iterations, 4
 # in all. A gap of 8 M4 tracks keeps the tile origins on the grid.
 export BRY_COLUMN_GAP = 0.384
+# Keep the port pins off the sides, so that each column meets its port bits at
+# the top or bottom edge, in line with its channel, and the buses run along
+# the channels and never across the columns
+export PLACE_PINS_ARGS += -exclude left:* -exclude right:*
+# Stop at the grid step if a supply net misses a tile or a row
+export POST_PDN_TCL = $(BRY_ROOT)/syn/supply_check.tcl
 endif
 
 # Lay out bry_reorder in 8 channels, because the automatic placement left
@@ -204,15 +210,11 @@ export BRY_COLUMN_CHANNEL = 12.08
 # Count 16 columns in bank 0 and 15 in bank 1, so the top level of channel 7
 # is empty
 export BRY_COLUMN_TILES = 62
-# Keep the 3,117 pins off the sides so that the slot buses run along the
-# channels and never across the columns
-export PLACE_PINS_ARGS += -exclude left:* -exclude right:*
-# Stop at the grid step if a supply net misses a tile or a row. Three VDD
-# straps overlap the start of the channel rows by 0.012 um, where the grid
-# step removes their vias to M2 (PDN-0195), and two VSS straps overlap the
-# ends of tile pins by 0.02 um, where it places no via (PDN-0110). The next
-# strap of each net still reaches every row and tile.
-export POST_PDN_TCL = $(BRY_ROOT)/syn/supply_check.tcl
+# The 3,117 port pins lie on the top and bottom edges. Three VDD straps
+# overlap the start of the channel rows by 0.012 um, where the grid step
+# removes their vias to M2 (PDN-0195), and two VSS straps overlap the ends of
+# tile pins by 0.02 um, where it places no via (PDN-0110). The next strap of
+# each net still reaches every row and tile, as the supply check confirms.
 endif
 
 # Lay out bry_unpack_rbuf in 9 channels. On the 283 um die of the automatic
@@ -235,13 +237,9 @@ export BRY_COLUMN_PATTERN = g_bank\\?\[([01])\\?\]\.u_bank\W.*g_bank\\?\[([01])\
 export BRY_COLUMN_CHANNEL = 15.92
 # Count 17 columns in each bank, so the top two levels of channel 8 are empty
 export BRY_COLUMN_TILES = 68
-# Keep the 3,124 pins off the sides so that each column meets its 192 port
-# bits at the top or bottom edge, in line with its channel. The four tiles of
-# a column take the same port bits, so the even columns lie next to the bottom
-# edge and the odd ones next to the top.
-export PLACE_PINS_ARGS += -exclude left:* -exclude right:*
-# Stop at the grid step if a supply net misses a tile or a row
-export POST_PDN_TCL = $(BRY_ROOT)/syn/supply_check.tcl
+# The 3,124 port pins lie on the top and bottom edges, 192 port bits for each
+# column. The four tiles of a column take the same port bits, so the even
+# columns lie next to the bottom edge and the odd ones next to the top.
 endif
 
 # Lay out bry_replay_send with its eight fakeram7_256x256 tiles (33.25 um by
@@ -255,8 +253,8 @@ endif
 # 1,046 / 36.5 = 28.7 um, and 28.54 um makes the pair pitch of 95.04 um a
 # whole number of M5 tracks. The array is 2 x 95.04 = 190.08 um wide and
 # 2 x 84 + 0.384 = 168.384 um tall, so the die is 214.08 um by 21.6 +
-# 168.384 + 21.616 = 211.6 um, 45,301 um2 against 79,000 um2 before, of which the tiles take
-# 22,344 um2.
+# 168.384 + 21.616 = 211.6 um, 45,301 um2 against 79,000 um2 before, of
+# which the tiles take 22,344 um2.
 ifeq ($(BRY_UNIT),bry_replay_send)
 export DIE_AREA = 0 0 214.08 211.6
 export CORE_AREA = 2 2 212.08 209.6
@@ -265,8 +263,6 @@ export BRY_COLUMN_PATTERN = g_bank\\?\[([01])\\?\]\.g_col\\?\[([0-9]+)\\?\]
 export BRY_COLUMN_CHANNEL = 28.54
 export BRY_COLUMN_TILES = 8
 export BRY_COLUMN_LEVELS = 2
-# Keep the 2,100 pins off the sides, so that each column meets its 256 bits of
-# payload and transmit row at the top or bottom edge, in line with its channel
-export PLACE_PINS_ARGS += -exclude left:* -exclude right:*
-export POST_PDN_TCL = $(BRY_ROOT)/syn/supply_check.tcl
+# The 2,101 port pins lie on the top and bottom edges, 256 bits of payload and
+# of transmit row for each column
 endif
