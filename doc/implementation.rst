@@ -562,7 +562,7 @@ settings. Each row gives the best figure so far.
      - Measured
      - Make target
    * - ``bry_protect_tx``
-     - Not laid out with the present settings. The third attempt, with slew
+     - No routed layout with the present settings. The third attempt, with slew
        repaired to a 25% margin as on ``bry_protect_rx_check``, passed
        placement, the clock tree (1,820 hold buffers) and global routing with
        0 overflow (37,855 nets), with setup +2,005.9 ps, hold +14.8 ps and no
